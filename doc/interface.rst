@@ -1,0 +1,508 @@
+Wilberforce-NPU interface specification
+=======================================
+
+Wilberforce-NPU computes CNN layers on INT8 or INT16 operands with INT32
+accumulation. You describe each layer with a 64-byte descriptor in SoC memory,
+push a job (the address of the first descriptor and a layer count) through the
+APB registers, and the block reads its inputs and weights, computes the layer,
+writes the output map and a status record into the descriptor, and raises an
+interrupt when the job is done. Everything you can observe at the ports is
+specified here.
+
+Ports
+-----
+
+The block has one clock and one active-low asynchronous reset.
+
+=========== ===== ====== ==========================================================
+Port        Dir   Width  Description
+=========== ===== ====== ==========================================================
+clk         in    1      80 MHz clock
+rst_n       in    1      asynchronous reset, active low, synchronized inside
+psel        in    1      APB4 select
+penable     in    1      APB4 enable
+pwrite      in    1      APB4 write
+paddr       in    12     APB4 byte address
+pwdata      in    32     APB4 write data
+pstrb       in    4      APB4 write strobes
+pprot       in    3      APB4 protection (ignored)
+prdata      out   32     APB4 read data
+pready      out   1      APB4 ready
+pslverr     out   1      APB4 error
+aw*         out          AXI4 write address: awid (4), awaddr (32), awlen (8),
+                         awsize (3), awburst (2), awlock, awcache (4), awprot (3),
+                         awvalid; awready in
+w*          out          AXI4 write data: wdata (64), wstrb (8), wlast, wvalid;
+                         wready in
+b*          in           AXI4 write response: bid (4), bresp (2), bvalid; bready out
+ar*         out          AXI4 read address, as aw*
+r*          in           AXI4 read data: rid (4), rdata (64), rresp (2), rlast,
+                         rvalid; rready out
+irq         out   1      level interrupt
+=========== ===== ====== ==========================================================
+
+AXI4 master
+~~~~~~~~~~~
+
+Every burst is INCR with 8-byte beats (``AxSIZE = 3``), 1 to 16 beats long,
+and never crosses a 4 KiB boundary. Every write beat has ``WSTRB = 8'hFF``.
+``ARID`` and ``AWID`` are 0, ``AxLOCK`` is 0, ``AxCACHE`` is ``4'b0010`` and
+``AxPROT`` is 0. The block keeps up to 8 read bursts (and at most 64 beats)
+and up to 8 write bursts outstanding. It never holds ``RREADY`` low for lack of
+buffer space and never lowers ``BREADY`` outside reset. A write address is
+issued only when the whole burst's data is ready, so ``WVALID`` follows
+``AWVALID`` closely. Responses are expected in order (one ID). Any response
+other than OKAY is an error of the layer that owns the burst.
+
+APB4 slave
+~~~~~~~~~~
+
+Accesses complete with zero wait states. An access to an address that is not
+in the register map completes with ``PSLVERR`` high, and a write to it has no
+effect. Writes honour ``PSTRB`` byte by byte. While the synchronized reset is
+asserted ``PREADY`` is low, so an access presented during or in the first
+cycles after reset is held and completes once the internal reset releases.
+
+Reset
+~~~~~
+
+``rst_n`` resets the whole block, which has one clock domain. Assertion
+takes effect at once. Release is synchronized by two flops, so the block
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. While
+in reset ``PREADY``, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY``,
+``BREADY`` and ``irq`` are low. A reset in the middle of a layer abandons all
+work and every outstanding AXI transaction, so the SoC must reset the
+interconnect port together with the block. Registers return to their reset
+values and scratchpad contents are undefined.
+
+Registers
+---------
+
+============ ====== ====== ========================================================
+Offset       Name   Access Description
+============ ====== ====== ========================================================
+0x000        ID            RO, ``0x5746_4E50``
+0x004        VERSION       RO, ``0x0001_0000``
+0x008        CTRL          control
+0x00C        STATUS        RO, state
+0x010        IRQ_STATUS    W1C, interrupt status
+0x014        IRQ_ENABLE    RW, interrupt enables, reset 0
+0x018        JOB_ADDR      RW, address of the next job's first descriptor
+0x01C        JOB_PUSH      WO, pushes a job
+0x020        ERR_INFO      RO, last error
+0x024        JOBS_DONE     RO, jobs completed modulo 2^32, reset 0
+0x030        CONST_TERMS   RO, worst-case term counts
+0x034        CONST_SIZE    RO, sizes
+0x038        CONST_ARRAY   RO, array geometry
+============ ====== ====== ========================================================
+
+Reads of write-only fields return 0. Every other offset is unmapped.
+
+============= ====== ======= ====== ====================================================
+Register      Bits   Field   Reset  Description
+============= ====== ======= ====== ====================================================
+CTRL          0      ENABLE  0      queued jobs start only while set
+CTRL          1      ABORT   0      write 1 to abort; reads 0
+CTRL          8      PWR_EN  1      allows clock gating and bank sleep
+STATUS        0      BUSY    0      a job is running or queued
+STATUS        1      DRAIN   0      an abort or error drain is under way
+STATUS        2      BLOCK   0      job pushes are refused (drain, or ERROR or
+                                    ABORT_DONE set in IRQ_STATUS)
+STATUS        6:4    QLEVEL  0      jobs queued and not started (0 to 4)
+IRQ_STATUS    0      JOB     0      a job completed
+IRQ_STATUS    1      ERROR   0      a layer failed and the error drain finished
+IRQ_STATUS    2      ABORT   0      an abort finished
+IRQ_STATUS    3      PUSH    0      a job push was refused
+JOB_ADDR      31:6   ADDR    0      descriptor address; bits 5:0 read as 0
+JOB_PUSH      7:0    COUNT   -      layer count; the write pushes (JOB_ADDR, COUNT)
+ERR_INFO      7:0    CODE    0      error code
+ERR_INFO      15:8   LAYER   0      index of the failing layer within its job
+ERR_INFO      31:24  JOB     0      job number of the failing job
+CONST_TERMS   3:0    INT8    4      worst-case terms of an INT8 operand
+CONST_TERMS   11:8   INT16   8      worst-case terms of an INT16 operand
+CONST_SIZE    15:0   LANES   1024   lanes
+CONST_SIZE    23:16  ACT     48     activation scratchpad, KiB
+CONST_SIZE    31:24  WGT     32     weight scratchpad, KiB
+CONST_ARRAY   3:0    ROWS    8      PE rows
+CONST_ARRAY   7:4    COLS    8      PE columns
+CONST_ARRAY   12:8   LANES   16     lanes per PE
+CONST_ARRAY   19:16  ABANKS  8      activation banks
+CONST_ARRAY   23:20  WBANKS  4      weight banks
+CONST_ARRAY   27:24  ASLOTS  4      activation slots
+CONST_ARRAY   31:28  WSLOTS  2      weight slots
+============= ====== ======= ====== ====================================================
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Writing 1
+to an IRQ_STATUS bit clears it, and an event in the same cycle as the write
+leaves the bit set. A C header with these definitions is in
+``sw/wf_npu_regs.h``.
+
+Jobs
+----
+
+A job is a descriptor address (64-byte aligned) and a layer count of 1 to 255.
+Layer ``i`` of the job is described at ``address + 64 i``. Write JOB_ADDR,
+then write the count to JOB_PUSH. Jobs are numbered from 0 in the order they
+are accepted, modulo 256.
+
+The job queue holds 4 jobs that have not started. A push is refused, and
+IRQ_STATUS.PUSH is set, when the queue is full, when the count is 0, while an
+abort or error drain is under way, or while IRQ_STATUS.ERROR or
+IRQ_STATUS.ABORT is set. The last rule keeps a job that depends on the
+output of a discarded job from running before software has seen the error.
+A refused push leaves the queue unchanged.
+
+Jobs start in order while CTRL.ENABLE is set. The block works on at most
+two layers at a time, which may belong to two jobs. A job completes, and
+IRQ_STATUS.JOB is set and JOBS_DONE increments, when every store and status
+write of its layers has an OKAY response. Jobs complete in order.
+
+Layer descriptor
+----------------
+
+A descriptor is 64 bytes, 64-byte aligned. The block reads bytes 0 to 31 and
+writes the status record into bytes 32 to 63 when the layer completes.
+Words are 32-bit little-endian.
+
+====== ======= ====== ======= =====================================================
+Offset Word    Bits   Field   Description
+====== ======= ====== ======= =====================================================
+0x00   LCFG    1:0    OP      0 convolution, 1 depthwise, 2 fully connected
+0x00   LCFG    4      ACT16   input activations are INT16 (else INT8)
+0x00   LCFG    5      WGT16   weights are INT16 (else INT8)
+0x00   LCFG    6      OUT16   output is INT16 (else INT8)
+0x00   LCFG    7      RELU    apply ReLU
+0x00   LCFG    8      POOL    apply 2 by 2 max-pool with stride 2
+0x00   LCFG    9      STRIDE2 stride 2 (else 1)
+0x00   LCFG    10     CASIN   input is the previous layer's output in the scratchpad
+0x00   LCFG    11     CASOUT  output stays in the scratchpad for the next layer
+0x00   LCFG    14:12  KH      kernel height, 1 to 7
+0x00   LCFG    18:16  KW      kernel width, 1 to 7
+0x00   LCFG    21:20  PADT    top padding, 0 to 3
+0x00   LCFG    23:22  PADB    bottom padding
+0x00   LCFG    25:24  PADL    left padding
+0x00   LCFG    27:26  PADR    right padding
+0x04   LSHAPE  9:0    IN_W    input width, 1 to 1023
+0x04   LSHAPE  25:16  IN_H    input height, 1 to 1023
+0x08   LCHAN   13:0   IN_C    input channels (fully connected: input length)
+0x08   LCHAN   29:16  OUT_C   output channels (fully connected: output length)
+0x0C   LTILE   7:0    T       output rows per row tile, even, at least 2
+0x0C   LTILE   15:8   TG      filter groups of 8 per weight tile, at least 1
+0x0C   LTILE   17:16  IN_A    input slot
+0x0C   LTILE   19:18  IN_B    second input slot
+0x0C   LTILE   20     IN_DBL  alternate row tiles between IN_A and IN_B
+0x0C   LTILE   25:24  OUT_A   output slot
+0x0C   LTILE   27:26  OUT_B   second output slot
+0x0C   LTILE   28     OUT_DBL alternate row tiles between OUT_A and OUT_B
+0x10           31:0   IN_ADDR input map address (multiple of 8)
+0x14           31:0   W_ADDR  weight address (multiple of 8)
+0x18           31:0   OUT_ADDR output map address (multiple of 8)
+0x1C   LPITCH  11:0   IN_PITCH input row pitch in 8-byte words
+0x1C   LPITCH  23:12  OUT_PITCH output row pitch in 8-byte words
+0x1C   LPITCH  31:24  OUT_PIX output pixel pitch in 8-byte words
+====== ======= ====== ======= =====================================================
+
+Bits not listed are ignored. Fully connected layers ignore T, TG, IN_B,
+IN_DBL, OUT_B and OUT_DBL.
+
+Derived sizes
+~~~~~~~~~~~~~
+
+In the formulas, ``s`` is the stride, ``s2 = s - 1``, and ``ceil`` rounds up.
+
+============ ==========================================================================
+Value        Definition
+============ ==========================================================================
+OUT_W        ``((IN_W + PADL + PADR - KW) >> s2) + 1``; fully connected: 1
+OUT_H        ``((IN_H + PADT + PADB - KH) >> s2) + 1``; fully connected: 1
+ST_W, ST_H   stored map size: ``OUT_W >> 1`` and ``OUT_H >> 1`` with POOL, else OUT_W, OUT_H
+IN_WPP       input words per pixel: ``ceil(IN_C / 8)``, or ``ceil(IN_C / 4)`` with ACT16
+OUT_WPP      output words per pixel: ``ceil(OUT_C / 8)``, or ``ceil(OUT_C / 4)`` with OUT16
+NGROUPS      filter groups: ``ceil(OUT_C / 8)``
+CPK          chunks per kernel position: ``ceil(IN_C / 16)``; depthwise: 1
+NCHUNK       chunks per pass: ``CPK x KH x KW``
+GROUP_WORDS  weight words per group: ``8 + NCHUNK x 16`` (INT8 weights) or
+             ``8 + NCHUNK x 32`` (INT16); depthwise ``8 + KH x KW`` or ``8 + 2 KH KW``
+NG(W, t)     bank cells per row and word: ``ceil(W / (8 << t)) << t``
+IN_RW        input words per bank per row: ``IN_WPP x NG(IN_W, s2)``
+OUT_RW       output words per bank per row: ``OUT_WPP x NG(ST_W, t)``, where t is the
+             next layer's ``s2`` with CASOUT and 0 otherwise
+============ ==========================================================================
+
+Descriptor check
+~~~~~~~~~~~~~~~~
+
+Each descriptor is checked before any of its transfers starts. When several
+rules fail, the lowest code is reported.
+
+====== ============ ===========================================================
+Code   Name         The layer is rejected when
+====== ============ ===========================================================
+0x10   BAD_OP       OP is 3, or a fully connected layer has POOL or CASIN
+0x11   BAD_KERNEL   KH or KW is 0, or a fully connected layer has a kernel other
+                    than 1 by 1, any padding, or STRIDE2
+0x12   BAD_SHAPE    IN_W, IN_H, IN_C or OUT_C is 0; the padded input is smaller
+                    than the kernel; depthwise with IN_C different from OUT_C;
+                    fully connected with IN_W or IN_H other than 1; ST_W or ST_H
+                    is 0; IN_PITCH below ``IN_W x IN_WPP`` without CASIN;
+                    OUT_PIX below OUT_WPP or OUT_PITCH below ``ST_W x OUT_PIX``
+                    without CASOUT
+0x13   BAD_TILE     convolution or depthwise with T zero or odd or TG zero;
+                    ``min(IN_H, (T - 1) s + KH) x IN_RW`` above 192 (with CASIN,
+                    ``IN_H x IN_RW``); stored rows per tile (``T / 2`` with
+                    POOL, else T; with CASOUT, ST_H) times OUT_RW above 192;
+                    fully connected with more than ``8 x floor(192 / wpc)``
+                    input chunks (``wpc`` = 2, or 4 with ACT16) or OUT_WPP above
+                    192
+0x14   SLOT_CLASH   the slots in use (IN_A, IN_B with IN_DBL, OUT_A, OUT_B with
+                    OUT_DBL) are not distinct
+0x15   OVERLAP      without CASIN or CASOUT, the input bytes
+                    ``[IN_ADDR, IN_ADDR + 8 IN_H IN_PITCH)`` overlap the output
+                    bytes ``[OUT_ADDR, OUT_ADDR + 8 ST_H OUT_PITCH)``
+0x16   CASCADE      CASIN on the first layer of a job, or with IN_DBL, or with
+                    more than one row tile (T below OUT_H); the previous layer
+                    lacks CASOUT or differs in output precision, ST_W, ST_H,
+                    OUT_C or output slot from this layer's ACT16, IN_W, IN_H,
+                    IN_C and IN_A; CASOUT on the last layer of a job or with
+                    OUT_DBL; or the next layer lacks CASIN (reported on the
+                    next layer)
+0x17   ALIGN        IN_ADDR, W_ADDR or OUT_ADDR is not a multiple of 8
+0x18   WGT_FIT      convolution or depthwise with
+                    ``min(TG, NGROUPS) x GROUP_WORDS`` above 2048
+====== ============ ===========================================================
+
+Status record
+~~~~~~~~~~~~~
+
+When a layer completes (its last store has its response, or with CASOUT its
+last output is in the scratchpad) the block writes 32 bytes at descriptor
+offset 0x20. A layer that fails gets no status record.
+
+====== ========== ==============================================================
+Offset Field      Description
+====== ========== ==============================================================
+0x20   CODE       0 (the layer completed)
+0x24   TOTAL      cycles from the layer's start to its completion
+0x28   STEPPING   cycles in which the array ran a step of this layer
+0x2C   DMA_WAIT   cycles in which this layer's next step waited for input data,
+                  weights, or an output slot still being stored
+0x30   POST_WAIT  cycles in which this layer's next pass waited for the
+                  post-processor
+0x34   STEPS      steps of this layer
+0x38   PAIRS_LO   term pairs, bits 31:0
+0x3C   PAIRS_HI   term pairs, bits 63:32
+====== ========== ==============================================================
+
+A layer starts when its job leaves the queue (the job's first layer) or when
+the previous layer of the job completes. Term pairs of a step are the sum
+over the 16 lane positions of (the sum of the 8 columns' activation term
+counts) times (the sum of the 8 rows' weight term counts), which is exactly
+the number of lane products that carry a nonzero term pair.
+
+Memory layouts
+--------------
+
+Feature maps
+~~~~~~~~~~~~
+
+A map is stored row by row and pixel by pixel. The channels of a pixel are
+packed into 64-bit words, 8 INT8 or 4 INT16 channels per word, channel 0 in
+the least significant byte (or halfword), and padded with zeros to a whole
+word. Pixel ``(y, x)`` of an input map starts at
+``IN_ADDR + 8 (y IN_PITCH + x IN_WPP)``, and of an output map at
+``OUT_ADDR + 8 (y OUT_PITCH + x OUT_PIX)``. The block writes exactly the
+OUT_WPP words of every stored pixel and nothing between pixels or rows, so a
+pitch larger than the data leaves the gap untouched. With OUT_PIX larger than
+OUT_WPP you can let several layers write disjoint channel ranges of one map,
+and with pitches larger than the width you can split a wide map into column
+strips, one descriptor each.
+
+A fully connected input is a vector of IN_C values, packed like the channels
+of one pixel.
+
+Weights
+~~~~~~~
+
+Weights are stored in groups of 8 filters (output channels). Group ``g``
+starts at ``W_ADDR + 8 g GROUP_WORDS`` and holds:
+
+1. 8 parameter words, one per filter ``f = 8 g + r``: bits 31:0 the INT32
+   bias, bits 63:32 the FP32 requantization scale. Parameter words of filters
+   at or beyond OUT_C are ignored.
+2. For convolution and fully connected layers, one block per chunk, in the
+   order kernel row, then kernel column, then channel group of 16 input
+   channels (innermost). A chunk block holds 8 filters by 16 values, filter
+   after filter, packed like a pixel's channels (2 words per filter for INT8,
+   4 for INT16). Values of input channels at or beyond IN_C and of filters at
+   or beyond OUT_C must be zero.
+3. For depthwise layers, one entry per kernel position (row-major), holding
+   the 8 channels' weights packed like a pixel (1 word for INT8, 2 for INT16).
+
+A fully connected layer is laid out as a convolution with a 1 by 1 kernel.
+
+Arithmetic
+----------
+
+Terms
+~~~~~
+
+Every operand is recoded into its non-adjacent form: signed digits at bit
+positions 0 to 15 with no two adjacent digits nonzero. Each nonzero digit is a
+term (a sign and a 4-bit exponent). An INT8 operand has at most 4 terms
+(for example 85), an INT16 operand at most 8 (for example 0x5555), and
+-128 and -32768 have one term each. Zero has no terms.
+
+Steps and passes
+~~~~~~~~~~~~~~~~
+
+A pass computes 8 output channels by 16 output pixels: rows ``y`` and
+``y + 1`` (y even) of 8 columns ``x0`` to ``x0 + 7`` (``x0`` a multiple of
+8). For each chunk the pass runs one step for row ``y`` and, if row ``y + 1``
+is inside the row tile, one step for row ``y + 1`` with the same weights.
+A step gives each PE column the 16 activations of its pixel for the chunk and
+each PE row the 16 weights of its filter. Passes are ordered by filter group,
+then row pair, then column block, within each weight tile of each row tile.
+
+For lane position ``l``, let ``A_l`` be the largest activation term count over
+the 8 columns and ``W_l`` the largest weight term count over the 8 rows. A
+step lasts
+
+``L = max(Lmin, max over l of A_l x W_l)``
+
+cycles, where
+
+* ``a_r`` = ``min(wpc, IN_WPP)`` (``wpc`` = 2, or 4 with ACT16) for convolution
+  and fully connected layers, and 1 (2 with ACT16) for depthwise layers,
+* ``w_r`` = ``ceil((w + p) / 4)``, with ``w`` = 16 (32 with WGT16) for
+  convolution and fully connected layers and 1 (2 with WGT16) for depthwise,
+  and ``p`` = 8 on the last chunk of a pass and 0 otherwise,
+* ``n`` = 2 for a chunk with two steps and 1 otherwise,
+* ``Lmin = max(4, 2 a_r, ceil(2 w_r / n))``.
+
+For example an INT8 convolution chunk with two steps has ``Lmin = 4``, and 6
+on the last chunk of a pass. A fully connected layer runs one step per chunk
+on column 0 only.
+
+Accumulation and requantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Products are accumulated in INT32 modulo 2^32, so accumulation wraps. For
+each output the post-processor computes, with zero points of 0:
+
+1. ``s = acc + bias`` modulo 2^32, as INT32,
+2. ``f = float32(s)``, rounded to nearest even,
+3. ``p = f x scale`` in FP32, rounded to nearest even,
+4. ``q = p`` rounded to an integer, ties to even,
+5. ``q`` saturated to -128..127 (INT8) or -32768..32767 (INT16),
+6. ``max(q, 0)`` with RELU,
+7. the 2 by 2 maximum with POOL.
+
+This is onnxruntime's QLinearConv arithmetic with per-channel scales
+``scale = x_scale x w_scale / y_scale`` computed in FP32. A scale with a
+zero exponent field (zero or subnormal) gives 0. Infinite and NaN scales give
+unspecified results.
+
+Max-pool has stride 2 and floor mode: the pooled output ``(y, x)`` is the
+maximum of the outputs ``(2y + i, 2x + j)`` for i, j in 0, 1, and an odd last
+row or column of the convolution output produces no pooled output.
+
+Tiles, slots and ordering
+-------------------------
+
+The activation scratchpad has 4 slots of 12 KiB and the weight scratchpad 2
+slots of 16 KiB. A convolution or depthwise layer runs as row tiles of T
+output rows (the last one may be shorter) times weight tiles of TG filter
+groups. For each row tile the block loads the input rows that the tile needs
+into the tile's input slot, computes every weight tile into the output slot,
+and stores the tile. With IN_DBL and OUT_DBL consecutive row tiles alternate
+between the two slots, so loads and stores overlap computation. Weight tiles
+alternate between the two weight slots, and the next layer's first weight
+tile is loaded while the current layer runs. When a layer has one weight
+tile its weights are loaded once.
+
+A fully connected layer loads its input vector into IN_A, streams its
+weights through both weight slots in 16 KiB segments, and stores OUT_WPP
+words.
+
+With CASOUT a layer keeps its whole output map in OUT_A, and the next layer
+(which must have CASIN, IN_A equal to that slot, and one row tile) reads it
+from there. Neither the map nor its SoC address is written or read.
+
+An input load never reads SoC memory that an earlier store of the block has
+not yet written: a load waits for the write responses of every earlier
+store whose byte range overlaps its own. Loads of a layer that do not overlap
+any earlier store may run while earlier layers are still storing. Stores
+never wait for loads. Within one layer input and output ranges cannot
+overlap (rule OVERLAP).
+
+Where requests meet
+-------------------
+
+================================== ============================================
+Case                               Outcome
+================================== ============================================
+Two layers name the same slot      the second layer's use waits until the
+                                   first layer has released the slot
+A load and an earlier store overlap the load waits for the store's response
+in SoC memory
+Two stores of the block to one     order of the writes as issued; the later
+address                            store's data remains
+A push to a full queue             refused, IRQ_STATUS.PUSH set, queue kept
+A push during a drain, or while    refused, IRQ_STATUS.PUSH set
+ERROR or ABORT is pending
+JOB_PUSH write and a job start in  the job that starts is the oldest; the push
+the same cycle                     is judged against the queue after the start
+W1C and a new event on one bit     the bit stays set
+ABORT while idle                   IRQ_STATUS.ABORT is set at once
+ABORT during an error drain        the drain completes as an abort (ABORT set,
+                                   ERROR not set)
+APB access during reset            held with PREADY low until the reset releases
+Another SoC master writes a map    the block reads whatever is in memory when
+the block is reading               its burst is served; no ordering is implied
+================================== ============================================
+
+Errors, abort and interrupts
+----------------------------
+
+An error belongs to the layer whose descriptor or transfer caused it: a
+descriptor that fails its check, or a read or write response other than OKAY
+on one of its transfers. Layers before the failing one finish normally,
+including their stores and status records, and their jobs complete. Nothing
+more is issued for the failing layer or any later layer. If an earlier layer
+then fails as well, its error replaces the recorded one. A job that has a
+failed layer never completes.
+
+Once every earlier layer has finished, the block retires every outstanding
+burst (write bursts already addressed send all their beats), clears every
+engine, token and counter, discards the queued jobs, writes ERR_INFO and
+sets IRQ_STATUS.ERROR.
+
+Writing CTRL.ABORT stops issuing at once, retires every outstanding burst,
+clears all engine state including layers in progress, discards the queued
+jobs and sets IRQ_STATUS.ABORT. No status record is written for an aborted
+layer. Job pushes are refused from the error or abort until software clears
+IRQ_STATUS.ERROR and IRQ_STATUS.ABORT.
+
+Error codes 0x10 to 0x18 are listed under the descriptor check. Code 0x01 is
+a read response error and 0x02 a write response error.
+
+Performance model
+-----------------
+
+The reference model predicts each layer's TOTAL, STEPPING, DMA_WAIT and
+POST_WAIT cycles from the actual operands. Steps last L cycles as above and
+run back to back. The post-processor handles one pixel of 8 channels per
+cycle, so a pass needs as many cycles as it has valid output pixels. The
+array waits when a pass ends before the post-processor has taken the pass
+before the previous one. DMA traffic is modelled as bursts of up to 16 beats
+with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
+latency, and the ready rate of the memory. A stored layer keeps the write
+channel ahead only if each row tile computes for at least as long as its
+output words take on the AXI bus, ``8 ST_W OUT_WPP T_stored / r`` cycles at a
+ready rate ``r`` words per cycle, and otherwise DMA_WAIT grows by the
+difference.
+
+The convolution speedup estimate is ``P^2 / (mean activation terms x mean
+weight terms)`` for base precision ``P``. The model reports it beside the
+measured speedup over a bit-serial array that spends ``P^2`` cycles per
+product.

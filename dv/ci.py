@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Run the CI checks and print one closing tally."""
+
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.environ.get("BUILD", os.path.join(ROOT, "build"))
+
+TOOLS = ["verilator", "slang", "yosys", "make"]
+MODULES = ["numpy", "onnx", "onnxruntime"]
+
+
+def run_step(name, cmd, timeout):
+    """Run one make target or script; return (passed, failed, seconds)."""
+    print(f"== {name}: {' '.join(cmd)}", flush=True)
+    log_path = os.path.join(BUILD, "ci", name.replace(" ", "_") + ".log")
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    start = time.time()
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        status = proc.returncode
+    except subprocess.TimeoutExpired:
+        status = "timeout"
+    seconds = time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    tally = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", text, re.M)
+    if tally:
+        passed, failed = (int(v) for v in tally[-1])
+        if status != 0 and failed == 0:
+            failed = 1
+    else:
+        passed, failed = (1, 0) if status == 0 else (0, 1)
+    verdict = "PASS" if status == 0 and failed == 0 else f"FAIL ({status})"
+    print(f"   {verdict} in {seconds:.0f} s, {passed} passed, {failed} failed, log {log_path}",
+          flush=True)
+    if verdict != "PASS":
+        print("   last lines:")
+        for line in text.splitlines()[-15:]:
+            print("   | " + line)
+    return passed, failed
+
+
+def main():
+    passed = failed = 0
+
+    # Check tools and packages
+    for tool in TOOLS:
+        if shutil.which(tool) is None:
+            print(f"missing tool: {tool}")
+            failed += 1
+    for module in MODULES:
+        probe = subprocess.run([sys.executable, "-c", f"import {module}"])
+        if probe.returncode != 0:
+            print(f"missing Python module: {module}")
+            failed += 1
+
+    # Run lint, elaboration, unit and top-level tests
+    make = ["make", f"BUILD={BUILD}"]
+    steps = [
+        ("lint", make + ["lint"], 900),
+        ("elab", make + ["elab"], 900),
+        ("unit tests", make + ["test-units"], 1800),
+        ("top tests", make + ["test-top"], 2400),
+    ]
+    for name, cmd, timeout in steps:
+        step_passed, step_failed = run_step(name, cmd, timeout)
+        passed += step_passed
+        failed += step_failed
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,75 @@
+// IHP SG13G2 cells used by the wrappers, as black boxes for lint and elaboration
+
+(* blackbox *)
+module RM_IHPSG13_1P_256x64_c2_bm_bist (
+    input wire A_CLK,
+    input wire A_MEN,
+    input wire A_WEN,
+    input wire A_REN,
+    input wire [7:0] A_ADDR,
+    input wire [63:0] A_DIN,
+    input wire A_DLY,
+    output wire [63:0] A_DOUT,
+    input wire [63:0] A_BM,
+    input wire A_BIST_CLK,
+    input wire A_BIST_EN,
+    input wire A_BIST_MEN,
+    input wire A_BIST_WEN,
+    input wire A_BIST_REN,
+    input wire [7:0] A_BIST_ADDR,
+    input wire [63:0] A_BIST_DIN,
+    input wire [63:0] A_BIST_BM
+);
+endmodule
+
+(* blackbox *)
+module RM_IHPSG13_1P_512x64_c2_bm_bist (
+    input wire A_CLK,
+    input wire A_MEN,
+    input wire A_WEN,
+    input wire A_REN,
+    input wire [8:0] A_ADDR,
+    input wire [63:0] A_DIN,
+    input wire A_DLY,
+    output wire [63:0] A_DOUT,
+    input wire [63:0] A_BM,
+    input wire A_BIST_CLK,
+    input wire A_BIST_EN,
+    input wire A_BIST_MEN,
+    input wire A_BIST_WEN,
+    input wire A_BIST_REN,
+    input wire [8:0] A_BIST_ADDR,
+    input wire [63:0] A_BIST_DIN,
+    input wire [63:0] A_BIST_BM
+);
+endmodule
+
+(* blackbox *)
+module RM_IHPSG13_1P_1024x64_c2_bm_bist (
+    input wire A_CLK,
+    input wire A_MEN,
+    input wire A_WEN,
+    input wire A_REN,
+    input wire [9:0] A_ADDR,
+    input wire [63:0] A_DIN,
+    input wire A_DLY,
+    output wire [63:0] A_DOUT,
+    input wire [63:0] A_BM,
+    input wire A_BIST_CLK,
+    input wire A_BIST_EN,
+    input wire A_BIST_MEN,
+    input wire A_BIST_WEN,
+    input wire A_BIST_REN,
+    input wire [9:0] A_BIST_ADDR,
+    input wire [63:0] A_BIST_DIN,
+    input wire [63:0] A_BIST_BM
+);
+endmodule
+
+(* blackbox *)
+module sg13g2_lgcp_1 (
+    output wire GCLK,
+    input  wire CLK,
+    input  wire GATE
+);
+endmodule
