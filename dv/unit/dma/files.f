@@ -1,0 +1,8 @@
+rtl/wf_fifo.v
+rtl/wf_dma_rd_route.v
+rtl/wf_dma_rd.v
+rtl/wf_dma_wr_seq.v
+rtl/wf_dma_wr.v
+rtl/wf_dma.v
+dv/checkers/wf_axi_chk.sv
+dv/checkers/wf_dma_chk.sv
