@@ -1,0 +1,312 @@
+Wilberforce-NPU verification
+============================
+
+The block is verified against one transaction-level reference model written
+in Python with NumPy from the interface specification. The model computes
+every layer bit-exactly, builds the SoC memory image of a job, and predicts
+each layer's status record. STEPS, PAIRS and STEPPING follow exactly from
+the operands, and the other cycle counters come from a discrete-event model
+of the engines. A test case is a
+directory that the top-level testbench executes and that a checker judges
+from the testbench's logs. The model itself is checked against a naive
+reference and against onnxruntime.
+
+Reference model
+---------------
+
+The model lives in ``dv/model``.
+
+================== ==========================================================
+File               Contents
+================== ==========================================================
+``wf_layer.py``    descriptor fields and encoding, derived sizes, descriptor
+                   check, weight and map packing, layer arithmetic
+``wf_terms.py``    NAF recoding, term count table, step length and term pairs
+``wf_schedule.py`` passes and steps of a layer in issue order with Lmin
+``wf_cycles.py``   cycle model of the DMA, compute, post-processor and write
+                   engines
+``wf_case.py``     memory image, expected writes and status records, case
+                   files
+``wf_naive.py``    pixel-by-pixel reference used only by the self-test
+``gen_cases.py``   case generator
+``check_case.py``  case checker
+``gesture_net.py`` quantized gesture network run by onnxruntime
+``selftest.py``    model self-test
+================== ==========================================================
+
+Arithmetic follows the specification step by step. Products are summed in
+INT64 and wrapped to INT32, the bias is added modulo 2^32, and the sum is
+converted with ``np.float32``, multiplied by the FP32 scale in FP32, rounded
+with ``np.rint`` and saturated. A scale with a zero exponent field is
+treated as 0. Max-pool uses floor mode.
+
+The step schedule enumerates row tiles, weight tiles, filter groups, row
+pairs, column blocks and chunks in the order of the specification. Columns
+outside the map, filters at or beyond OUT_C, padding positions and channels
+at or beyond IN_C give zero operands and so no terms. For each step the
+model takes the largest term count per lane over the 8 columns and the 8
+rows and forms ``L = max(Lmin, max_l A_l W_l)`` and the term pairs.
+
+Cycle model
+~~~~~~~~~~~
+
+The cycle model replays a job in program order. Each engine is a server
+that takes its next item as soon as its inputs are ready, and an item that
+depends on another engine advances that engine first.
+
+* The read engine issues bursts in order with at most 8 bursts and 64 beats
+  outstanding. Read data returns in order after the memory latency at the
+  mean ready rate.
+* A tile's loads must finish before its first step. Each weight tile is
+  loaded for every row tile into a ring of two slots that continues across
+  layers, and a layer with one weight tile loads its weights once. A fully
+  connected layer streams its weights in 2,048-word segments.
+* Steps run back to back. The first step of a pass waits until at most one
+  earlier pass is unacknowledged by the post-processor, which takes one
+  cycle per valid output pixel.
+* Activation slots follow the specification's tokens. An input load waits
+  for the previous user of its slot, and the first pass of a row tile waits
+  for its output slot to be stored.
+* A load waits for the write responses of earlier stores that overlap it.
+* Stores start when the row tile is in the output slot. A layer completes
+  at its last write response (with CASOUT, when its output is in the slot),
+  and its status record is written after it.
+
+A wait before a step counts as DMA_WAIT when data or a slot was missing and
+as POST_WAIT when a drain credit was missing. The fixed latencies are
+estimates and must be replaced by the design values once they are
+published.
+
+============ ======= ===================================================
+Parameter    Value   Meaning
+============ ======= ===================================================
+axi_latency  40      cycles from address to first data, and from last
+                     write beat to response
+ready_rate   0.8     fraction of cycles with ready or valid asserted
+cmd_start    3       job push to descriptor read
+desc_check   3       descriptor data to first command
+load_done    2       last read beat to slot full
+tenc         4       data ready to the first cycle of a step
+pe           6       last step cycle to drain valid
+post         5       last pixel taken to slot written
+store_start  3       slot full to first write address
+status_start 2       layer completion to status write address
+============ ======= ===================================================
+
+The model also reports two figures per layer. The speedup estimate is
+``P_a P_w / (mean activation terms x mean weight terms)`` over the layer's
+operands. The measured speedup charges a bit-serial array ``P_a P_w`` cycles
+for every step and divides by STEPPING.
+
+Gesture network
+~~~~~~~~~~~~~~~
+
+The independent check is a small quantized gesture network built with
+``onnx.helper`` from a fixed seed and run by onnxruntime with graph
+optimization off. Its input is a 32 by 32 range-Doppler map with 2 INT8
+channels, and 40% of the inputs and 30% of the weights are zero. Every
+layer uses zero points of 0 and per-channel weight scales, and the
+descriptor scale of each filter is ``float32(float32(x_scale w_scale) /
+y_scale)``, the value onnxruntime forms.
+
+====== ========================================= ================
+Layer  Operation                                 Output
+====== ========================================= ================
+conv1  3x3 QLinearConv, pad 1, ReLU, 2x2 MaxPool 16x16x8
+conv2  3x3 QLinearConv, pad 1, ReLU, 2x2 MaxPool 8x8x16
+dw3    3x3 depthwise, stride 2, pad 1, ReLU      4x4x16
+pw4    1x1 QLinearConv, ReLU                     4x4x32
+fc5    1x1 QLinearConv on the HWC-flattened map  8
+====== ========================================= ================
+
+As a case for the block the network is one job of five layers. dw3 keeps
+its output in the scratchpad for pw4 (CASOUT and CASIN), and the other maps
+go through SoC memory.
+
+Running the model
+-----------------
+
+Run the self-test from the repository root. It prints one line per check
+and ends with the counts, and it exits nonzero on any failure.
+
+.. code-block:: sh
+
+   python3 dv/model/selftest.py
+
+======================== ===================================================
+Self-test group          What it checks
+======================== ===================================================
+NAF recoding             every INT16 value sums back to itself, digits are
+                         non-adjacent at positions 0 to 15, worst cases 4
+                         and 8 terms
+Requantization           the two R1 values, 20,000 random values with FP32
+                         rounding done by ``struct``, ties to even
+Packing                  map words round trip with channel 0 in the low byte
+Descriptor check         each code one past its limit and valid layers at
+                         the limit
+Random layers            60 random layers of every type and precision against
+                         the naive reference, outputs and STEPS, STEPPING and
+                         PAIRS
+onnxruntime              every layer of the gesture network and 40 random
+                         INT8 layers bit-exact against onnxruntime
+Case checker             an ideal run passes and each injected fault fails
+Cycle model              sanity of the first case and 100 random jobs
+Committed cases          every case under ``dv/tests/cases`` equals the
+                         generator output
+======================== ===================================================
+
+Generate cases with ``gen_cases.py``. With ``--committed`` it writes the
+small committed cases into ``dv/tests/cases``. With ``--out`` it writes
+every case, including the large ones, into the folder you give, and
+``--report`` adds the predicted status of every layer with its DMA_WAIT
+share and speedups.
+
+.. code-block:: sh
+
+   python3 dv/model/gen_cases.py --committed
+   python3 dv/model/gen_cases.py --out $BUILD/cases --report
+   python3 dv/model/gesture_net.py --case $BUILD/cases
+   python3 dv/model/check_case.py <case_dir> <out_dir>
+
+Test cases
+----------
+
+A case directory holds ``case.txt`` (the script), ``mem.hex`` (the initial
+SoC memory in ``$readmemh`` format with 8-byte word addresses) and
+``expect.json``. Numbers in the script are hex unless the command takes
+cycles, a percentage or a seed.
+
+============================ ================================================
+Command                      Action
+============================ ================================================
+``mem <file>``               load a memory image
+``axi <lat> <pct> <seed>``   memory latency, ready percentage, random seed
+``apb_wr <addr> <data>``     APB write
+``apb_rd <addr> <exp> <m>``  APB read, fails if ``(read & m) != exp``
+``push <desc> <count>``      write JOB_ADDR, then JOB_PUSH
+``wait_irq <cycles>``        wait for ``irq`` high, fail at the watchdog
+``wait_idle <cycles>``       poll STATUS until BUSY and DRAIN are 0
+``cycles <n>``               wait n cycles
+``rd_err``, ``wr_err``       give SLVERR to reads or writes in ``[lo, hi)``
+``clear_err``                remove every error range
+``radar <a> <w> <p> <f>``    radar DSP writes f frames of w words every p
+                             cycles at a
+``reset <cycles>``           hold ``rst_n`` low for n cycles mid-operation
+``apb_at_reset <a> <e> <m>`` release the pending reset and read in the first
+                             cycle after ``rst_n`` rises
+``dump <file>``              write every word the block wrote
+``end``                      end of the script
+============================ ================================================
+
+The testbench writes ``tb.log``, which must contain ``TEST PASSED``, and two
+logs that the checker reads. Fields are separated by spaces, the cycle is
+decimal and every other field is hex.
+
+=============== ===============================================================
+Log             One line per
+=============== ===============================================================
+``writes.log``  AXI write beat: cycle, byte address, data, BRESP of its burst
+``reads.log``   AR handshake: cycle, byte address, ARLEN
+=============== ===============================================================
+
+The checker passes a run only when every rule below holds.
+
+* The testbench reports ``TEST PASSED``. APB reads in the script check
+  IRQ_STATUS, STATUS, JOBS_DONE and ERR_INFO.
+* The writes to every expected output address are exactly the expected
+  sequence, one write per layer that produces the word.
+* Every status record is written once per completed layer, with CODE,
+  STEPS, PAIRS and STEPPING exact and TOTAL within 3% of the model. A case
+  whose timing depends on other traffic reports TOTAL only.
+* No write falls outside the expected words, the status records and the
+  regions of jobs that were cut short.
+* Every read burst has 1 to 16 beats, stays within 4 KiB and touches only
+  descriptors, weights, input maps or words the block has written.
+
+DMA_WAIT and POST_WAIT are printed beside the model's values.
+
+Case list
+~~~~~~~~~
+
+Cases marked "generated" are too large to commit and are written by
+``gen_cases.py --out``.
+
+============================ ==============================================
+Case                         What it covers
+============================ ==============================================
+conv3x3_s1_pad1_int8         first end-to-end layer, 8x8x8 to 8 filters
+conv3x3_s2_pad1_int8         stride 2 with padding and ReLU, two groups
+conv_int16                   INT16 activations and weights, both mixed forms
+corner_min_values            -128 and -32768 everywhere, accumulator wrap
+zero_filter                  an all-zero filter and an all-zero group
+dense_worst                  85 and 0x5555 everywhere (L of 16 and 64)
+odd_height_r10               odd output height, one-row last pass
+mixed_terms_r11              lane 0 weights 1 and 85 in rows 0 and 1
+dw_s2_pad_edge               depthwise stride 2 with uneven padding
+fc_2400_int8                 fully connected, 2,400 inputs, three segments
+fc_wgt16_two_slots_r5        INT16 weights spanning both weight slots
+pool_odd_r4                  7x7 pooled to 3x3, odd width and odd height
+masks_r6                     width 12, 12 filters, 16 filters to 4
+chain3_fence                 three layers chained through SoC memory
+cascade_pair                 CASOUT into CASIN with stride 2
+column_strips_r5             one layer run as two strips by pitches
+r1_requant                   both R1 values inside a 1x1 layer
+radar_concurrent             radar DSP frames written during a job
+desc_limits                  valid layers at each slot and weight limit
+desc_errors                  one past every limit, codes 0x10 to 0x18,
+                             lowest code wins, bad second descriptor (R3)
+rd_err_prefetch_r3           read error on the next layer's weights
+abort_random_r2              abort at random points, then a fresh job
+axi_err_random_r2            read and write errors on a descriptor, weights
+                             and random tiles, then a fresh job
+push_refused                 full queue, zero count, push during a drain and
+                             before ERROR is cleared
+reset_mid_layer              reset in a layer, an APB read in the first
+                             cycle after it, then a fresh job
+apb_after_reset              APB read in the first cycle after reset,
+                             register reset values
+gesture_net                  the onnxruntime network as one job
+multi_tile_dbl               generated, 6 row tiles by 2 weight tiles with
+                             double buffering
+r8_store_bound_1x1           generated, stored 1x1 layer at Lmin (R8)
+toggle_zero50, toggle_dense  generated, the same map 50% zero and dense
+fc_limit_chunks              generated, 768 input chunks
+============================ ==============================================
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level testbench must record each of these as hit at least once
+over the case list.
+
+* Every OP with every combination of ACT16, WGT16 and OUT16.
+* Kernel sizes 1, 3, 5 and 7, both strides, each padding value 0 to 3.
+* A one-row pass, a column block with 1 to 7 valid columns, a group with
+  fewer than 8 filters.
+* Steps at Lmin, at ``A_l W_l`` above Lmin, and the longest step of 64.
+* Single and double buffering, more than one weight tile, weight reuse
+  across row tiles, a weight prefetch across a layer boundary.
+* A load held by the store fence, a compute held by an output slot, an
+  array held by a drain credit.
+* Each error code, an abort at random points, and a response error on a
+  descriptor fetch, an input load, a weight load and a store.
+* A refused push for each reason, QLEVEL at 4, a push in the same cycle as
+  a job start.
+* Read bursts at 8 outstanding and at 64 beats, write bursts at 8
+  outstanding, bursts cut at 4 KiB.
+
+Model assumptions
+-----------------
+
+Where the specification leaves a choice, the model makes the assumption
+below. Each one only affects predicted cycles.
+
+* Layer n + 1 may compute before layer n completes, so TOTAL, which starts
+  at the previous layer's completion, can be shorter than STEPPING.
+* A job leaves the queue when the previous layer of the block starts, so
+  the first layer of a queued job waits out the previous job's last layer.
+* A row tile whose input rows all lie in the padding needs no load.
+* The read order within a layer is the first weight tile, then for each row
+  tile its input rows and its other weight tiles.
+* The post-processor time of a pooled pass counts the pixels before
+  pooling.

@@ -1,0 +1,521 @@
+# Transaction-level cycle model
+
+import sys
+from collections import deque
+from dataclasses import dataclass, field
+
+from wf_layer import OP_FC, WGT_SLOT_WORDS, ceil_div
+
+MAX_BEATS = 16
+READ_BURSTS = 8
+READ_BEATS = 64
+WRITE_BURSTS = 8
+
+
+@dataclass
+class Latencies:
+    """Fixed pipeline latencies in cycles, estimated until the design values are published."""
+    axi_latency: int = 40
+    ready_rate: float = 0.8
+    cmd_start: int = 3
+    desc_check: int = 3
+    load_done: int = 2
+    tenc: int = 4
+    pe: int = 6
+    post: int = 5
+    store_start: int = 3
+    status_start: int = 2
+
+
+@dataclass
+class LayerCycles:
+    start: float = 0.0
+    completion: float = 0.0
+    status_done: float = 0.0
+    stepping: int = 0
+    dma_wait: float = 0.0
+    post_wait: float = 0.0
+
+    @property
+    def total(self):
+        return self.completion - self.start
+
+
+def bursts(addr, words):
+    """Split a run of 8-byte words into INCR bursts of up to 16 beats within 4 KiB."""
+    result = []
+    while words > 0:
+        room = (4096 - (addr & 4095)) >> 3
+        beats = min(words, MAX_BEATS, room)
+        result.append((addr, beats))
+        addr += 8 * beats
+        words -= beats
+    return result
+
+
+class ReadChannel:
+    def __init__(self, lat):
+        self.lat = lat
+        self.ar_free = 0.0
+        self.r_free = 0.0
+        self.outstanding = deque()
+
+    def burst(self, ready, beats):
+        lat = self.lat
+        t = max(ready, self.ar_free)
+        while self.outstanding and self.outstanding[0][0] <= t:
+            self.outstanding.popleft()
+        while self.outstanding and (len(self.outstanding) >= READ_BURSTS or
+                                    sum(b for _, b in self.outstanding) + beats > READ_BEATS):
+            t = max(t, self.outstanding.popleft()[0])
+        t_ar = t + (1.0 / lat.ready_rate - 1.0)
+        self.ar_free = t_ar + 1.0
+        first = max(t_ar + lat.axi_latency, self.r_free)
+        done = first + beats / lat.ready_rate
+        self.r_free = done
+        self.outstanding.append((done, beats))
+        return done
+
+
+class WriteChannel:
+    def __init__(self, lat):
+        self.lat = lat
+        self.aw_free = 0.0
+        self.w_free = 0.0
+        self.outstanding = deque()
+
+    def burst(self, ready, beats):
+        lat = self.lat
+        t = max(ready, self.aw_free)
+        while self.outstanding and self.outstanding[0] <= t:
+            self.outstanding.popleft()
+        if len(self.outstanding) >= WRITE_BURSTS:
+            t = max(t, self.outstanding.popleft())
+        t_aw = t + (1.0 / lat.ready_rate - 1.0)
+        self.aw_free = t_aw + 1.0
+        start = max(t_aw, self.w_free)
+        last = start + beats / lat.ready_rate
+        self.w_free = last
+        response = last + lat.axi_latency + (1.0 / lat.ready_rate - 1.0)
+        self.outstanding.append(response)
+        return t_aw, response
+
+
+@dataclass(eq=False)
+class ReadItem:
+    layer: int
+    kind: str
+    runs: list
+    gate_release: list = field(default_factory=list)
+    fence: tuple = None
+    done: float = None
+
+
+@dataclass(eq=False)
+class Unit:
+    index: int
+    layer: int
+    duration: int
+    pixels: int
+    pass_start: bool
+    pass_end: bool
+    reads: list = field(default_factory=list)
+    release: list = field(default_factory=list)
+    cascade_from: int = -1
+    end: float = None
+
+
+@dataclass(eq=False)
+class StoreItem:
+    layer: int
+    runs: list
+    byte_lo: int
+    byte_hi: int
+    fill_unit: int
+    release: float = None
+    response: float = None
+
+
+def store_runs(layer, y_lo, y_hi):
+    """Return the contiguous word runs of the stored rows [y_lo, y_hi)."""
+    runs = []
+    wpp = layer.out_wpp
+    for y in range(y_lo, y_hi):
+        row = layer.out_addr + 8 * y * layer.out_pitch
+        if layer.out_pix == wpp:
+            runs.append((row, layer.st_w * wpp))
+        else:
+            runs.extend((row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w))
+    return runs
+
+
+def input_rows(layer, y_lo, y_hi):
+    s = layer.stride
+    lo = max(0, y_lo * s - layer.padt)
+    hi = min(layer.in_h, (y_hi - 1) * s - layer.padt + layer.kh)
+    return lo, hi
+
+
+class JobModel:
+    """Predict per-layer cycles of the jobs of one case, all pushed at once."""
+
+    def __init__(self, jobs, lat=None):
+        self.lat = lat or Latencies()
+        self.layers = []
+        self.job_of = []
+        self.first_in_job = []
+        self.desc_addr = []
+        for job_index, job in enumerate(jobs):
+            for index, (layer, schedule) in enumerate(zip(job["layers"], job["schedules"])):
+                self.layers.append((layer, schedule))
+                self.job_of.append(job_index)
+                self.first_in_job.append(index == 0)
+                self.desc_addr.append(job["desc_addr"] + 64 * index)
+        self.push_time = [job.get("push_time", 0) for job in jobs]
+        self.rd = ReadChannel(self.lat)
+        self.wr = WriteChannel(self.lat)
+        self.result = [LayerCycles() for _ in self.layers]
+        self._build()
+
+    # Program order of reads, compute units and stores
+
+    def _build(self):
+        count = len(self.layers)
+        self.units = []
+        self.stores = []
+        self.layer_units = []
+        self.layer_stores = [[] for _ in range(count)]
+        self.fill_time = {}
+        self.slot_release = {}
+        self.ring_release = [None, None]
+        self.ring_index = 0
+        desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(count)]
+        bodies = []
+        for m, (layer, schedule) in enumerate(self.layers):
+            body = []
+            first_unit = len(self.units)
+            if layer.op == OP_FC:
+                self._build_fc(m, layer, schedule, body)
+            else:
+                self._build_conv(m, layer, schedule, body)
+            self.layer_units.append((first_unit, len(self.units)))
+            bodies.append(body)
+
+        # Fetch descriptors one layer ahead within a job
+        self.reads = [desc[0]]
+        for m in range(count):
+            ahead = m + 1 < count and not self.first_in_job[m + 1]
+            if ahead:
+                self.reads.append(desc[m + 1])
+            self.reads.extend(bodies[m])
+            if m + 1 < count and not ahead:
+                self.reads.append(desc[m + 1])
+        self.desc_item = desc
+
+    def _slot_gate(self, slot):
+        previous = self.slot_release.get(slot)
+        return [previous] if previous is not None else []
+
+    def _weight_load(self, m, addr, words, body):
+        item = ReadItem(m, "wgt", [(addr, words)])
+        slot = self.ring_index & 1
+        if self.ring_release[slot] is not None:
+            item.gate_release = [self.ring_release[slot]]
+        self.ring_index += 1
+        body.append(item)
+        return item, slot
+
+    def _new_unit(self, m, duration, pixels, pass_start, pass_end):
+        unit = Unit(len(self.units), m, duration, pixels, pass_start, pass_end)
+        self.units.append(unit)
+        return unit
+
+    def _build_conv(self, m, layer, schedule, body):
+        weight_tiles = layer.weight_tiles
+        row_tiles = layer.row_tiles
+        passes_by_tile = {}
+        for index, record in enumerate(schedule.passes):
+            passes_by_tile.setdefault((record.row_tile, record.weight_tile), []).append(index)
+        gw = layer.group_words
+        single = len(weight_tiles) == 1
+        shared = None
+
+        for i, (y_lo, y_hi) in enumerate(row_tiles):
+
+            # Load the first weight tile ahead of the input rows
+            loads = [None] * len(weight_tiles)
+            if single and shared is not None:
+                loads[0] = shared
+            else:
+                g_lo, g_hi = weight_tiles[0]
+                loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
+                                             (g_hi - g_lo) * gw, body)
+                shared = loads[0]
+
+            # Load the input rows of the row tile
+            in_item = None
+            if not layer.casin:
+                in_slot = layer.in_slot(i)
+                lo, hi = input_rows(layer, y_lo, y_hi)
+                runs = [(layer.in_addr + 8 * y * layer.in_pitch, layer.in_w * layer.in_wpp)
+                        for y in range(lo, hi)]
+                in_item = ReadItem(m, "act", runs, gate_release=self._slot_gate(in_slot))
+                if runs:
+                    in_item.fence = (runs[0][0], runs[-1][0] + 8 * runs[-1][1])
+                body.append(in_item)
+            else:
+                in_slot = layer.in_a
+
+            # Run the passes of every weight tile
+            last_unit = None
+            for j, (g_lo, g_hi) in enumerate(weight_tiles):
+                if loads[j] is None:
+                    loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
+                                                 (g_hi - g_lo) * gw, body)
+                w_item, w_slot = loads[j]
+                for n, p in enumerate(passes_by_tile[(i, j)]):
+                    record = schedule.passes[p]
+                    duration = int(schedule.lengths[record.first_step:
+                                                    record.first_step + record.steps].sum())
+                    unit = self._new_unit(m, duration, record.pixels, True, True)
+                    if n == 0:
+                        unit.reads = [w_item] + ([in_item] if in_item else [])
+                        if layer.casin:
+                            unit.cascade_from = m - 1
+                        if j == 0:
+                            unit.release = self._slot_gate(layer.out_slot(i))
+                    last_unit = unit
+                if not single or i == len(row_tiles) - 1:
+                    self.ring_release[w_slot] = ("unit", last_unit.index)
+
+            self.slot_release[in_slot] = ("unit", last_unit.index)
+
+            # Store the row tile, or keep it for the next layer
+            out_slot = layer.out_slot(i)
+            if layer.casout:
+                self.slot_release[out_slot] = None
+                continue
+            if layer.pool:
+                s_lo, s_hi = y_lo >> 1, min(y_hi >> 1, layer.st_h)
+            else:
+                s_lo, s_hi = y_lo, y_hi
+            store = StoreItem(m, store_runs(layer, s_lo, s_hi),
+                              layer.out_addr + 8 * s_lo * layer.out_pitch,
+                              layer.out_addr + 8 * s_hi * layer.out_pitch, last_unit.index)
+            self.stores.append(store)
+            self.layer_stores[m].append(store)
+            self.slot_release[out_slot] = ("store", store)
+
+    def _build_fc(self, m, layer, schedule, body):
+        total_words = layer.ngroups * layer.group_words
+        segments = ceil_div(total_words, WGT_SLOT_WORDS)
+
+        # Load the input vector
+        in_item = ReadItem(m, "fcin", [(layer.in_addr, layer.in_wpp)],
+                           gate_release=self._slot_gate(layer.in_a))
+        in_item.fence = (layer.in_addr, layer.in_addr + 8 * layer.in_wpp)
+        body.append(in_item)
+
+        # Find the words each step needs
+        chunk_words = 32 if layer.wgt16 else 16
+        need_lo = []
+        for record in schedule.passes:
+            base = record.group * layer.group_words
+            need_lo.extend(base if chunk == 0 else base + 8 + chunk * chunk_words
+                           for chunk in range(record.steps))
+        first_unit = len(self.units)
+        seg_last_step = [0] * segments
+        for step, hi in enumerate(schedule.wgt_hi):
+            for seg in range(need_lo[step] // WGT_SLOT_WORDS, (int(hi) - 1) // WGT_SLOT_WORDS + 1):
+                seg_last_step[seg] = step
+
+        # Stream the weight segments through the ring
+        seg_items = []
+        for seg in range(segments):
+            words = min(WGT_SLOT_WORDS, total_words - seg * WGT_SLOT_WORDS)
+            item, slot = self._weight_load(m, layer.w_addr + 8 * seg * WGT_SLOT_WORDS, words,
+                                           body)
+            seg_items.append(item)
+            self.ring_release[slot] = ("unit", first_unit + seg_last_step[seg])
+
+        # Run one unit per step
+        step = 0
+        for record in schedule.passes:
+            for chunk in range(record.steps):
+                unit = self._new_unit(m, int(schedule.lengths[step]), 1, chunk == 0,
+                                      chunk == record.steps - 1)
+                unit.reads = [seg_items[(int(schedule.wgt_hi[step]) - 1) // WGT_SLOT_WORDS]]
+                if step == 0:
+                    unit.reads.append(in_item)
+                    unit.release = self._slot_gate(layer.out_a)
+                step += 1
+        last_unit = self.units[-1]
+        self.slot_release[layer.in_a] = ("unit", last_unit.index)
+        store = StoreItem(m, [(layer.out_addr, layer.out_wpp)], layer.out_addr,
+                          layer.out_addr + 8 * layer.out_wpp, last_unit.index)
+        self.stores.append(store)
+        self.layer_stores[m].append(store)
+        self.slot_release[layer.out_a] = ("store", store)
+
+    # Evaluation in program order, each engine advanced on demand
+
+    def run(self):
+        self.read_cursor = 0
+        self.unit_cursor = 0
+        self.store_cursor = 0
+        self.post_free = 0.0
+        self.acks = []
+        self.prev_end = 0.0
+        self.layer_start = {}
+        self.completion = {}
+        self.status_done = {}
+        sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
+        self._advance_units(len(self.units) - 1)
+        for m in range(len(self.layers)):
+            self._completion(m)
+        for m, res in enumerate(self.result):
+            res.start = self._start(m)
+            res.completion = self.completion[m]
+            res.status_done = self.status_done[m]
+            res.stepping = int(self.layers[m][1].stepping)
+        return self.result
+
+    def _event(self, event):
+        kind, target = event
+        if kind == "unit":
+            self._advance_units(target)
+            return self.units[target].end
+        self._advance_store(target)
+        return target.release
+
+    def _start(self, m):
+        if m not in self.layer_start:
+            if self.first_in_job[m]:
+                t = float(self.push_time[self.job_of[m]] + self.lat.cmd_start)
+                if m >= 1:
+                    t = max(t, self._start(m - 1))
+                if m >= 2:
+                    t = max(t, self._completion(m - 2))
+            else:
+                t = self._completion(m - 1)
+            self.layer_start[m] = t
+        return self.layer_start[m]
+
+    def _check(self, m):
+        self._advance_reads(self.desc_item[m])
+        return self.desc_item[m].done + self.lat.desc_check
+
+    def _issue(self, m):
+        t = self._check(m)
+        if self.first_in_job[m]:
+            t = max(t, self._start(m))
+        if m >= 2:
+            t = max(t, self._completion(m - 2))
+        return t
+
+    def _completion(self, m):
+        if m not in self.completion:
+            first, end = self.layer_units[m]
+            self._advance_units(end - 1)
+            if self.layers[m][0].casout:
+                done = self.fill_time[end - 1]
+            else:
+                done = 0.0
+                for store in self.layer_stores[m]:
+                    self._advance_store(store)
+                    done = max(done, store.response)
+            self.completion[m] = done
+            _, response = self.wr.burst(done + self.lat.status_start, 4)
+            self.status_done[m] = response
+        return self.completion[m]
+
+    def _advance_reads(self, target):
+        while target.done is None:
+            item = self.reads[self.read_cursor]
+            if item.kind == "desc":
+                t = self._start(item.layer) if self.first_in_job[item.layer] else \
+                    self._check(item.layer - 1)
+            else:
+                t = self._issue(item.layer)
+            for event in item.gate_release:
+                if event is not None:
+                    t = max(t, self._event(event))
+            if item.fence:
+                lo, hi = item.fence
+                for store in self.stores:
+                    if store.layer >= item.layer:
+                        break
+                    if store.byte_lo < hi and lo < store.byte_hi:
+                        self._advance_store(store)
+                        t = max(t, store.response)
+            done = t
+            for addr, words in item.runs:
+                for _, beats in bursts(addr, words):
+                    done = max(done, self.rd.burst(t, beats))
+            item.done = done + self.lat.load_done
+            self.read_cursor += 1
+
+    def _advance_units(self, target):
+        lat = self.lat
+        while self.unit_cursor <= target:
+            unit = self.units[self.unit_cursor]
+            m = unit.layer
+            data_ready = 0.0
+            for item in unit.reads:
+                self._advance_reads(item)
+                data_ready = max(data_ready, item.done)
+            if unit.cascade_from >= 0:
+                data_ready = max(data_ready, self._completion(unit.cascade_from))
+            for event in unit.release:
+                if event is not None:
+                    data_ready = max(data_ready, self._event(event))
+            if unit.index == self.layer_units[m][0]:
+                data_ready = max(data_ready, self._issue(m))
+            credit_ready = self.acks[-2] if unit.pass_start and len(self.acks) >= 2 else 0.0
+
+            # Start the step at once unless data or a drain credit is missing
+            free = self.prev_end
+            begin = max(free, data_ready, credit_ready)
+            if data_ready > free and data_ready >= credit_ready:
+                begin += lat.tenc
+            counted_from = free
+            if unit.index == self.layer_units[m][0] or begin > free:
+                counted_from = max(free, self._start(m))
+            gap = max(0.0, begin - counted_from)
+            if data_ready >= credit_ready:
+                self.result[m].dma_wait += gap
+            else:
+                self.result[m].post_wait += gap
+            unit.end = begin + unit.duration
+            self.prev_end = unit.end
+
+            # Hand the finished pass to the post-processor
+            if unit.pass_end:
+                ack = max(unit.end + lat.pe, self.post_free)
+                self.post_free = ack + unit.pixels
+                self.acks.append(ack)
+                self.fill_time[unit.index] = self.post_free + lat.post
+            self.unit_cursor += 1
+            self._issue_stores()
+
+    def _issue_stores(self):
+        while self.store_cursor < len(self.stores):
+            store = self.stores[self.store_cursor]
+            if store.fill_unit >= self.unit_cursor:
+                return
+            ready = self.fill_time[store.fill_unit] + self.lat.store_start
+            last_aw = ready
+            response = ready
+            for addr, words in store.runs:
+                for _, beats in bursts(addr, words):
+                    t_aw, resp = self.wr.burst(ready, beats)
+                    last_aw = max(last_aw, t_aw)
+                    response = max(response, resp)
+            store.release = last_aw + 1
+            store.response = response
+            self.store_cursor += 1
+
+    def _advance_store(self, store):
+        if store.response is None:
+            self._advance_units(store.fill_unit)
+            self._issue_stores()
