@@ -58,7 +58,7 @@ test-units:
 tb:
 	@mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(BUILD)/tb \
-	  -f rtl/sim.f -f dv/tb/tb.f -o sim > $(BUILD)/tb/build.log 2>&1 \
+	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(BUILD)/tb/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/tb/build.log; exit 1)
 
 test-top: tb

@@ -192,11 +192,11 @@ is empty.
 The drain registers are handed to the post-processor by
 ``arr_drain_valid``, which stays high until ``post_drain_ack``. Drain data for
 PE row ``r``, column ``c``, accumulator ``a`` is at bits
-``[((r x 8 + c) x 2 + a) x 32 +: 32]``. The term encoder keeps a credit
-count of passes started and not yet acknowledged by the post-processor, and
-starts the first step of a pass only when at most one earlier pass is
-unacknowledged. The drain registers are therefore always free when a pass
-end arrives.
+``[((r x 8 + c) x 2 + a) x 32 +: 32]``. The term encoder keeps a count of passes started and not yet acknowledged
+by the post-processor, and starts the last step of a pass only once every
+earlier pass has been acknowledged. The drain registers are therefore free
+when the pass's final sums reach them, and the post-processor has the whole
+of the next pass, but its last step, to take the previous one.
 
 The post-processor takes pass records in order, matches each with the next
 drain, processes the valid pixels at one pixel of 8 channels per cycle, and

@@ -256,7 +256,7 @@ Code   Name         The layer is rejected when
                     192
 0x14   SLOT_CLASH   the slots in use (IN_A, IN_B with IN_DBL, OUT_A, OUT_B with
                     OUT_DBL) are not distinct
-0x15   OVERLAP      without CASIN or CASOUT, the input bytes
+0x15   OVERLAP      with neither CASIN nor CASOUT, the input bytes
                     ``[IN_ADDR, IN_ADDR + 8 IN_H IN_PITCH)`` overlap the output
                     bytes ``[OUT_ADDR, OUT_ADDR + 8 ST_H OUT_PITCH)``
 0x16   CASCADE      CASIN on the first layer of a job, or with IN_DBL, or with
@@ -294,7 +294,9 @@ Offset Field      Description
 ====== ========== ==============================================================
 
 A layer starts when its job leaves the queue (the job's first layer) or when
-the previous layer of the job completes. Term pairs of a step are the sum
+the previous layer of the job completes. A layer can compute while its
+predecessor is still storing, so its TOTAL can be smaller than its STEPPING.
+Term pairs of a step are the sum
 over the 16 lane positions of (the sum of the 8 columns' activation term
 counts) times (the sum of the 8 rows' weight term counts), which is exactly
 the number of lane products that carry a nonzero term pair.
@@ -420,6 +422,12 @@ alternate between the two weight slots, and the next layer's first weight
 tile is loaded while the current layer runs. When a layer has one weight
 tile its weights are loaded once.
 
+A row tile whose input rows all lie in the padding loads nothing. The
+commands of a layer are issued in this order: for each row tile the input
+load, then for each weight tile its weight load and its computation, then
+the store of the row tile. Each engine executes its own commands in that
+order.
+
 A fully connected layer loads its input vector into IN_A, streams its
 weights through both weight slots in 16 KiB segments, and stores OUT_WPP
 words.
@@ -492,14 +500,15 @@ Performance model
 The reference model predicts each layer's TOTAL, STEPPING, DMA_WAIT and
 POST_WAIT cycles from the actual operands. Steps last L cycles as above and
 run back to back. The post-processor handles one pixel of 8 channels per
-cycle, so a pass needs as many cycles as it has valid output pixels. The
-array waits when a pass ends before the post-processor has taken the pass
-before the previous one. DMA traffic is modelled as bursts of up to 16 beats
+cycle, so a pass needs as many cycles as it has valid convolution outputs
+(before pooling). The
+array holds the last step of a pass until the post-processor has taken every
+earlier pass. DMA traffic is modelled as bursts of up to 16 beats
 with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
 latency, and the ready rate of the memory. A stored layer keeps the write
 channel ahead only if each row tile computes for at least as long as its
-output words take on the AXI bus, ``8 ST_W OUT_WPP T_stored / r`` cycles at a
-ready rate ``r`` words per cycle, and otherwise DMA_WAIT grows by the
+output words take on the AXI bus, ``ST_W x OUT_WPP x T_stored / r`` cycles at a
+ready rate of ``r`` words per cycle, and otherwise DMA_WAIT grows by the
 difference.
 
 The convolution speedup estimate is ``P^2 / (mean activation terms x mean

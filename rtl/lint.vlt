@@ -1,3 +1,3 @@
 `verilator_config
 // Black-box declarations of PDK cells have no logic to lint
-lint_off -file "*/syn/ihp_blackbox.v"
+lint_off -file "*syn/ihp_blackbox.v"

@@ -54,8 +54,11 @@ module wf_npu_top (
     output wire        irq
 );
 
+  // Shared constants, of which the top uses only the widths
+  /* verilator lint_off UNUSEDPARAM */
 `include "wf_params.vh"
 `include "wf_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // Reset synchronizer
   wire sys_rst_n;
