@@ -67,8 +67,9 @@ Reset
 ~~~~~
 
 ``rst_n`` resets the whole block, which has one clock domain. Assertion
-takes effect at once. Release is synchronized by two flops, so the block
-leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. While
+takes effect at once. Release is synchronized by two flops, and the port
+ready flags are registered behind them, so the ports leave reset on the
+third rising edge of ``clk`` after ``rst_n`` rises. While
 in reset ``PREADY``, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY``,
 ``BREADY`` and ``irq`` are low. A reset in the middle of a layer abandons all
 work and every outstanding AXI transaction, so the SoC must reset the

@@ -1,0 +1,11 @@
+dv/checkers/wf_apb_chk.sv
+dv/checkers/wf_axi_chk.sv
+dv/checkers/wf_cmd_chk.sv
+dv/checkers/wf_dma_chk.sv
+dv/checkers/wf_fifo_chk.sv
+dv/checkers/wf_opf_chk.sv
+dv/checkers/wf_pe_chk.sv
+dv/checkers/wf_post_chk.sv
+dv/checkers/wf_spad_chk.sv
+dv/checkers/wf_tenc_chk.sv
+dv/checkers/wf_cover.sv
