@@ -50,48 +50,89 @@ rows and forms ``L = max(Lmin, max_l A_l W_l)`` and the term pairs.
 Cycle model
 ~~~~~~~~~~~
 
-The cycle model replays a job in program order. Each engine is a server
-that takes its next item as soon as its inputs are ready, and an item that
-depends on another engine advances that engine first.
+The cycle model replays the jobs of a case in program order. Each engine is
+a server that takes its next item as soon as its inputs are ready, and an
+item that depends on another engine advances that engine first. Times count
+from the cycle after the JOB_PUSH write, where the block starts the first
+layer of a job that finds the block idle.
 
-* The read engine issues bursts in order with at most 8 bursts and 64 beats
-  outstanding. Read data returns in order after the memory latency at the
+* The command processor requests the descriptor of the next layer, in the
+  same job or the next queued one, once the current layer is checked. A
+  queued job leaves the queue at that request, so its first layer starts
+  while the previous job is still running.
+* A layer's commands are issued once its descriptor is checked, and a CASOUT
+  layer also waits for the next descriptor. When the store of layer n - 1
+  was issued before layer n - 2 completed, the status write of layer n - 2
+  queues behind that store, and layer n is issued only when layer n - 1
+  completes. In a long job every second layer is therefore issued at its
+  start.
+* The read engine executes descriptor fetches and loads in command order,
+  so a load that waits for a slot or a fence holds every later read. For
+  each row tile the input rows are read first, then each weight tile ahead
+  of its passes. A layer with one weight tile loads its weights once, and a
+  fully connected layer streams its weights in 2,048-word segments.
+* The read buffer holds 64 beats and frees each beat 2 cycles after it
+  arrives. At most 8 bursts are outstanding, and addresses are at least 3
+  cycles apart. Read data returns in order after the memory latency at the
   mean ready rate.
-* A tile's loads must finish before its first step. Each weight tile is
-  loaded for every row tile into a ring of two slots that continues across
-  layers, and a layer with one weight tile loads its weights once. A fully
-  connected layer streams its weights in 2,048-word segments.
-* Steps run back to back. The first step of a pass waits until at most one
-  earlier pass is unacknowledged by the post-processor, which takes one
-  cycle per valid output pixel.
-* Activation slots follow the specification's tokens. An input load waits
-  for the previous user of its slot, and the first pass of a row tile waits
-  for its output slot to be stored.
-* A load waits for the write responses of earlier stores that overlap it.
-* Stores start when the row tile is in the output slot. A layer completes
-  at its last write response (with CASOUT, when its output is in the slot),
-  and its status record is written after it.
+* Steps run back to back. The last step of a pass waits until every earlier
+  pass is acknowledged. The post-processor acknowledges a pass once it has
+  processed it, at one cycle per valid output pixel (two with OUT16).
+* An input load waits for the previous user of its slot, and the first pass
+  of a row tile waits until its output slot has been stored. A load also
+  waits for the write responses of earlier stores that overlap it.
+* A store reads the scratchpad at one word per cycle into a 64-beat buffer
+  and issues a burst's address once the burst is buffered. The testbench
+  memory answers a write burst one latency after its address, and never
+  before its last beat.
+* A layer completes at its last write response, or with CASOUT once its
+  output is in the slot. Status record writes are left out of the write
+  channel because they are only 4 beats.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
-as POST_WAIT when a drain credit was missing. The fixed latencies are
-estimates and must be replaced by the design values once they are
-published.
+as POST_WAIT when the last step of a pass waited for an acknowledge.
 
-============ ======= ===================================================
-Parameter    Value   Meaning
-============ ======= ===================================================
-axi_latency  40      cycles from address to first data, and from last
-                     write beat to response
-ready_rate   0.8     fraction of cycles with ready or valid asserted
-cmd_start    3       job push to descriptor read
-desc_check   3       descriptor data to first command
-load_done    2       last read beat to slot full
-tenc         4       data ready to the first cycle of a step
-pe           6       last step cycle to drain valid
-post         5       last pixel taken to slot written
-store_start  3       slot full to first write address
-status_start 2       layer completion to status write address
-============ ======= ===================================================
+The latencies below were measured at the AXI ports with a memory that keeps
+every ready high (``axi 40 100 1``), from the cycles in ``reads.log`` and
+``writes.log`` and from the status records. The path from the last load
+beat to the first store beat cannot be split at the ports, so only the sum
+of ``step_lead`` and the post-processor values is fixed by the traces.
+``slot_release`` is the least certain value, because the next load address
+was seen between 19 cycles before and 11 cycles after the end of the last
+step on the slot.
+
+=============== ====== ===========================================================
+Parameter       Value  Meaning
+=============== ====== ===========================================================
+axi_latency     40     memory latency of the testbench, address to first data
+ready_rate      0.8    fraction of cycles in which the memory asserts a ready or
+                       valid
+cmd_start       1      JOB_PUSH write to the start of the job's first layer
+desc_fetch      7      layer start to the descriptor read address
+job_leave       17     descriptor request of a queued job to its first layer's
+                       start
+desc_ahead      17     last descriptor beat to the read address of the next
+                       descriptor
+desc_pair       8      the same for a CASOUT layer, whose check needs the next
+                       descriptor
+load_start      36     last descriptor beat to the layer's first load address
+                       (with CASOUT, the last beat of the next descriptor)
+fc_load_start   25     the same for a fully connected layer
+late_issue      33     completion of layer n - 1 to the first load address of a
+                       layer that is issued at its start
+ar_spacing      3      cycles between read addresses
+read_free       2      read beat to its buffer entry being free
+step_lead       10     last beat of a tile's loads to its first step
+wait_origin     6      first load address of a layer to the start of its
+                       DMA_WAIT count
+drain           5      last cycle of a pass to drain valid
+post_ack        1      last pixel of a pass to its acknowledge
+slot_release    13     end of the last step on a slot to the next load address
+                       for it
+post_fill       5      acknowledge of a row tile's last pass to slot full
+store_lead      40     slot full to the store's first scratchpad read
+cascade_done    27     CASOUT slot full to layer completion
+=============== ====== ===========================================================
 
 The model also reports two figures per layer. The speedup estimate is
 ``P_a P_w / (mean activation terms x mean weight terms)`` over the layer's
@@ -303,10 +344,92 @@ below. Each one only affects predicted cycles.
 
 * Layer n + 1 may compute before layer n completes, so TOTAL, which starts
   at the previous layer's completion, can be shorter than STEPPING.
-* A job leaves the queue when the previous layer of the block starts, so
-  the first layer of a queued job waits out the previous job's last layer.
 * A row tile whose input rows all lie in the padding needs no load.
-* The read order within a layer is the first weight tile, then for each row
-  tile its input rows and its other weight tiles.
 * The post-processor time of a pooled pass counts the pixels before
   pooling.
+
+Measured targets
+----------------
+
+The customer's four targets are measured at the top level with ``make
+targets``. It builds the top-level testbench with Verilator toggle counters
+on the PE registers, regenerates every case with the current model, runs
+``dv/tests/lists/regression.txt`` together with ``toggle_dense`` and
+``toggle_zero50``, and prints a table of every layer and a verdict per
+target. The table is also written to ``$(BUILD)/targets/results.txt``.
+
+.. code-block:: sh
+
+   make targets BUILD=$BUILD
+
+Every case runs at AXI latency 40 with 80% ready, as set by the ``axi``
+line of its script, and the script flags a case that does not. A full run
+takes about 10 minutes on 8 cores, of which about 4 are the build. A missed
+target does not fail the make target, but a target that could not be
+measured does.
+
+================== ====== ===================================================
+Target             Limit  How it is judged
+================== ====== ===================================================
+Bit-exact output   all    ``check_case.py`` passes on the case, or fails only
+                          on a TOTAL tolerance
+Layer cycles       3%     TOTAL of each status record against the model's
+                          TOTAL, except in cases without a tolerance
+                          (``radar_concurrent``), which are reported only
+DMA stalls         5%     DMA_WAIT over TOTAL on conv layers, without dw
+                          and fc layers
+PE toggles         60%    register toggles on ``toggle_zero50`` over those on
+                          ``toggle_dense``
+================== ====== ===================================================
+
+A register is a signal that is the target of a nonblocking assignment in
+``wf_pe.v``, ``wf_hist.v`` or ``wf_addtree.v``. The script finds them in
+the source and writes a control file that switches coverage off on every
+other line of these files and on every other source, so only the 12
+register declarations carry counters. Verilator sums each bit's toggles
+over the 64 PE instances.
+
+The script passes ``+reset_release_edges=3`` to the testbench. The
+checkers default to 2 edges from ``rst_n`` rising to the end of the
+internal reset, one fewer than the design takes, and report a false alarm
+on the first APB access. With 4 the quiet-in-reset check fails, so 3 is
+exact and no check is relaxed.
+
+Results
+~~~~~~~
+
+The last run covered 44 cases with 96 layers that have a model TOTAL and
+88 conv layers.
+
+================== =========== ============================================
+Target             Verdict     Measured
+================== =========== ============================================
+Bit-exact output   met         44 of 44 cases
+Layer cycles       missed      2 layers over, worst 8.3% (``fc_limit_chunks``
+                               layer 0.0), also ``gesture_net`` seed 2
+                               layer 0.3 at 3.1%
+DMA stalls         missed      84 of 88 conv layers over, worst 52.9%
+                               (``corner_min_values`` layer 0.1), 8.6% of
+                               all conv cycles
+PE toggles         met         59.2% (261,929,712 against 442,511,261)
+================== =========== ============================================
+
+The DMA_WAIT shares agree with the model's own prediction within one point
+on 78 of the 88 conv layers. Most of the stall is the first input load of a
+small layer, which no compute can hide at latency 40. Only the large
+layers stay near the limit (``multi_tile_dbl`` 1.7%, ``toggle_dense``
+5.7%).
+
+The toggle ratio is dominated by the histogram, as shown below.
+
+========================== ============= ============= =======
+Register                   Dense         50% zero      Ratio
+========================== ============= ============= =======
+``wf_hist.hist_plane_s2``  344,550,752   205,701,496   59.7%
+``wf_pe.pe_exp_s1``        64,409,497    32,830,917    51.0%
+``wf_pe.pe_valid_s1``      10,118,480    5,012,982     49.5%
+``wf_pe.pe_sign_s1``       9,683,139     4,945,029     51.1%
+``wf_addtree`` registers   10,890,839    10,661,428    97.9%
+``wf_pe`` accumulators     2,849,632     2,768,232     97.1%
+``wf_hist.hist_any_s2``    8,922         9,628         107.9%
+========================== ============= ============= =======

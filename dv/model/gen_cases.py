@@ -700,7 +700,7 @@ def push_refused():
     c.line("cycles 300")
     c.line(f"apb_wr {REG_CTRL:03x} {CTRL_RUN | 0x2:x}")
     c.push(during_drain)
-    c.line("wait_irq 20000")
+    c.line("wait_idle 20000")
     c.line(f"apb_rd {REG_IRQ_STATUS:03x} c e")
     c.line(f"apb_rd {REG_STATUS:03x} 4 77")
     c.line(f"apb_wr {REG_IRQ_STATUS:03x} f")

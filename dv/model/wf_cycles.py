@@ -10,28 +10,38 @@ MAX_BEATS = 16
 READ_BURSTS = 8
 READ_BEATS = 64
 WRITE_BURSTS = 8
+WRITE_BEATS = 64
 
 
 @dataclass
 class Latencies:
-    """Fixed pipeline latencies in cycles, estimated until the design values are published."""
+    """Memory settings and block latencies in cycles, as measured at the ports."""
     axi_latency: int = 40
     ready_rate: float = 0.8
-    cmd_start: int = 3
-    desc_check: int = 3
-    load_done: int = 2
-    tenc: int = 4
-    pe: int = 6
-    post: int = 5
-    store_start: int = 3
-    status_start: int = 2
+    cmd_start: int = 1
+    desc_fetch: int = 7
+    job_leave: int = 17
+    desc_ahead: int = 17
+    desc_pair: int = 8
+    load_start: int = 36
+    fc_load_start: int = 25
+    late_issue: int = 33
+    ar_spacing: int = 3
+    read_free: int = 2
+    step_lead: int = 10
+    wait_origin: int = 6
+    drain: int = 5
+    post_ack: int = 1
+    slot_release: int = 13
+    post_fill: int = 5
+    store_lead: int = 40
+    cascade_done: int = 27
 
 
 @dataclass
 class LayerCycles:
     start: float = 0.0
     completion: float = 0.0
-    status_done: float = 0.0
     stepping: int = 0
     dma_wait: float = 0.0
     post_wait: float = 0.0
@@ -57,48 +67,81 @@ class ReadChannel:
     def __init__(self, lat):
         self.lat = lat
         self.ar_free = 0.0
-        self.r_free = 0.0
+        self.r_next = 0.0
         self.outstanding = deque()
 
     def burst(self, ready, beats):
         lat = self.lat
+        wait = 1.0 / lat.ready_rate - 1.0
         t = max(ready, self.ar_free)
-        while self.outstanding and self.outstanding[0][0] <= t:
+
+        # Keep within 8 bursts and 64 buffered beats, freed beat by beat
+        while self.outstanding and self.outstanding[0][1] <= t:
             self.outstanding.popleft()
-        while self.outstanding and (len(self.outstanding) >= READ_BURSTS or
-                                    sum(b for _, b in self.outstanding) + beats > READ_BEATS):
-            t = max(t, self.outstanding.popleft()[0])
-        t_ar = t + (1.0 / lat.ready_rate - 1.0)
-        self.ar_free = t_ar + 1.0
-        first = max(t_ar + lat.axi_latency, self.r_free)
-        done = first + beats / lat.ready_rate
-        self.r_free = done
-        self.outstanding.append((done, beats))
-        return done
+        if len(self.outstanding) >= READ_BURSTS:
+            t = max(t, self.outstanding.popleft()[1])
+        excess = sum(b for _, _, b in self.outstanding) + beats - READ_BEATS
+        for first_free, _, held in self.outstanding:
+            if excess <= held:
+                if excess > 0:
+                    t = max(t, first_free + (excess - 1) / lat.ready_rate)
+                break
+            excess -= held
+
+        # Issue the address, then stream the beats in order
+        t_ar = t + wait
+        self.ar_free = t_ar + lat.ar_spacing
+        first = max(t_ar + lat.axi_latency + wait, self.r_next)
+        last = first + (beats - 1) / lat.ready_rate
+        self.r_next = last + 1.0 / lat.ready_rate
+        self.outstanding.append((first + lat.read_free, last + lat.read_free, beats))
+        return last
 
 
 class WriteChannel:
     def __init__(self, lat):
         self.lat = lat
         self.aw_free = 0.0
-        self.w_free = 0.0
+        self.w_next = 0.0
+        self.read_next = 0.0
+        self.buffered = deque()
         self.outstanding = deque()
 
-    def burst(self, ready, beats):
+    def store(self, ready, runs):
+        """Issue the bursts of one store and return the last address and the last response."""
         lat = self.lat
-        t = max(ready, self.aw_free)
-        while self.outstanding and self.outstanding[0] <= t:
-            self.outstanding.popleft()
-        if len(self.outstanding) >= WRITE_BURSTS:
-            t = max(t, self.outstanding.popleft())
-        t_aw = t + (1.0 / lat.ready_rate - 1.0)
-        self.aw_free = t_aw + 1.0
-        start = max(t_aw, self.w_free)
-        last = start + beats / lat.ready_rate
-        self.w_free = last
-        response = last + lat.axi_latency + (1.0 / lat.ready_rate - 1.0)
-        self.outstanding.append(response)
-        return t_aw, response
+        wait = 1.0 / lat.ready_rate - 1.0
+        read = max(ready, self.read_next)
+        last_aw = ready
+        response = ready
+        for addr, words in runs:
+            for _, beats in bursts(addr, words):
+
+                # Read the burst from the scratchpad into the 64-beat buffer
+                while self.buffered and sum(b for _, b in self.buffered) + beats > WRITE_BEATS:
+                    read = max(read, self.buffered.popleft()[0])
+                read += beats
+
+                # Address only a fully buffered burst, within 8 outstanding
+                t = max(read, self.aw_free)
+                while self.outstanding and self.outstanding[0] <= t:
+                    self.outstanding.popleft()
+                if len(self.outstanding) >= WRITE_BURSTS:
+                    t = max(t, self.outstanding.popleft())
+                t_aw = t + wait
+                self.aw_free = t_aw + 1.0
+                first = max(t_aw + 1.0 + wait, self.w_next)
+                last = first + (beats - 1) / lat.ready_rate
+                self.w_next = last + 1.0 / lat.ready_rate
+                self.buffered.append((last, beats))
+
+                # The memory answers a latency after the address, once every beat is in
+                done = max(t_aw + lat.axi_latency, last + 1.0) + wait
+                self.outstanding.append(done)
+                last_aw = max(last_aw, t_aw)
+                response = max(response, done)
+        self.read_next = read
+        return last_aw, response
 
 
 @dataclass(eq=False)
@@ -117,8 +160,9 @@ class Unit:
     layer: int
     duration: int
     pixels: int
-    pass_start: bool
     pass_end: bool
+    last: int = 0
+    out16: bool = False
     reads: list = field(default_factory=list)
     release: list = field(default_factory=list)
     cascade_from: int = -1
@@ -201,15 +245,12 @@ class JobModel:
             self.layer_units.append((first_unit, len(self.units)))
             bodies.append(body)
 
-        # Fetch descriptors one layer ahead within a job
+        # Fetch every descriptor one layer ahead, across jobs as well
         self.reads = [desc[0]]
         for m in range(count):
-            ahead = m + 1 < count and not self.first_in_job[m + 1]
-            if ahead:
+            if m + 1 < count:
                 self.reads.append(desc[m + 1])
             self.reads.extend(bodies[m])
-            if m + 1 < count and not ahead:
-                self.reads.append(desc[m + 1])
         self.desc_item = desc
 
     def _slot_gate(self, slot):
@@ -225,8 +266,9 @@ class JobModel:
         body.append(item)
         return item, slot
 
-    def _new_unit(self, m, duration, pixels, pass_start, pass_end):
-        unit = Unit(len(self.units), m, duration, pixels, pass_start, pass_end)
+    def _new_unit(self, m, duration, pixels, pass_end, last):
+        unit = Unit(len(self.units), m, duration, pixels, pass_end, last,
+                    self.layers[m][0].out16)
         self.units.append(unit)
         return unit
 
@@ -242,16 +284,6 @@ class JobModel:
 
         for i, (y_lo, y_hi) in enumerate(row_tiles):
 
-            # Load the first weight tile ahead of the input rows
-            loads = [None] * len(weight_tiles)
-            if single and shared is not None:
-                loads[0] = shared
-            else:
-                g_lo, g_hi = weight_tiles[0]
-                loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
-                                             (g_hi - g_lo) * gw, body)
-                shared = loads[0]
-
             # Load the input rows of the row tile
             in_item = None
             if not layer.casin:
@@ -266,18 +298,25 @@ class JobModel:
             else:
                 in_slot = layer.in_a
 
+            # Reuse a single weight tile across row tiles
+            loads = [None] * len(weight_tiles)
+            if single and shared is not None:
+                loads[0] = shared
+
             # Run the passes of every weight tile
             last_unit = None
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
                     loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
                                                  (g_hi - g_lo) * gw, body)
+                    shared = loads[j]
                 w_item, w_slot = loads[j]
                 for n, p in enumerate(passes_by_tile[(i, j)]):
                     record = schedule.passes[p]
-                    duration = int(schedule.lengths[record.first_step:
-                                                    record.first_step + record.steps].sum())
-                    unit = self._new_unit(m, duration, record.pixels, True, True)
+                    lengths = schedule.lengths[record.first_step:
+                                               record.first_step + record.steps]
+                    unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
+                                          int(lengths[-1]))
                     if n == 0:
                         unit.reads = [w_item] + ([in_item] if in_item else [])
                         if layer.casin:
@@ -342,8 +381,8 @@ class JobModel:
         step = 0
         for record in schedule.passes:
             for chunk in range(record.steps):
-                unit = self._new_unit(m, int(schedule.lengths[step]), 1, chunk == 0,
-                                      chunk == record.steps - 1)
+                length = int(schedule.lengths[step])
+                unit = self._new_unit(m, length, 1, chunk == record.steps - 1, length)
                 unit.reads = [seg_items[(int(schedule.wgt_hi[step]) - 1) // WGT_SLOT_WORDS]]
                 if step == 0:
                     unit.reads.append(in_item)
@@ -367,8 +406,9 @@ class JobModel:
         self.acks = []
         self.prev_end = 0.0
         self.layer_start = {}
+        self.issue_time = {}
+        self.first_ar = {}
         self.completion = {}
-        self.status_done = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
         for m in range(len(self.layers)):
@@ -376,7 +416,6 @@ class JobModel:
         for m, res in enumerate(self.result):
             res.start = self._start(m)
             res.completion = self.completion[m]
-            res.status_done = self.status_done[m]
             res.stepping = int(self.layers[m][1].stepping)
         return self.result
 
@@ -384,33 +423,60 @@ class JobModel:
         kind, target = event
         if kind == "unit":
             self._advance_units(target)
-            return self.units[target].end
+            return self.units[target].end + self.lat.slot_release
         self._advance_store(target)
         return target.release
 
     def _start(self, m):
         if m not in self.layer_start:
             if self.first_in_job[m]:
+
+                # A queued job leaves the queue once its first descriptor is requested
                 t = float(self.push_time[self.job_of[m]] + self.lat.cmd_start)
                 if m >= 1:
-                    t = max(t, self._start(m - 1))
-                if m >= 2:
-                    t = max(t, self._completion(m - 2))
+                    t = max(t, self._request(m) + self.lat.job_leave)
             else:
                 t = self._completion(m - 1)
             self.layer_start[m] = t
         return self.layer_start[m]
 
+    def _request(self, m):
+        """Return the cycle from which the descriptor of layer m can be read."""
+        lat = self.lat
+        if m == 0:
+            return self._start(0) + lat.desc_fetch
+        if self.layers[m - 1][0].casout:
+            t = self._check(m - 1) + lat.desc_pair
+        else:
+            setup = lat.fc_load_start if self.layers[m - 1][0].op == OP_FC else lat.load_start
+            t = self._issue(m - 1) - (setup - lat.desc_ahead)
+        if self.first_in_job[m]:
+            t = max(t, self.push_time[self.job_of[m]] + lat.cmd_start + lat.desc_fetch)
+        return t
+
     def _check(self, m):
         self._advance_reads(self.desc_item[m])
-        return self.desc_item[m].done + self.lat.desc_check
+        return self.desc_item[m].done
 
     def _issue(self, m):
-        t = self._check(m)
-        if self.first_in_job[m]:
-            t = max(t, self._start(m))
+        if m in self.issue_time:
+            return self.issue_time[m]
+        lat = self.lat
+        layer = self.layers[m][0]
+        setup = lat.fc_load_start if layer.op == OP_FC else lat.load_start
+        t = self._check(m) + setup
+        if layer.casout and m + 1 < len(self.layers):
+            t = max(t, self._check(m + 1) + setup)
         if m >= 2:
             t = max(t, self._completion(m - 2))
+
+            # Hold the layer to its start when the status write of layer m - 2 queues
+            # behind the store of layer m - 1, because layer m - 2 is still in flight then.
+            previous = self.layers[m - 1][0]
+            if not previous.casout and self._issue(m - 1) < self._completion(m - 2):
+                late = lat.late_issue - (lat.load_start - setup)
+                t = max(t, self._completion(m - 1) + late)
+        self.issue_time[m] = t
         return t
 
     def _completion(self, m):
@@ -418,23 +484,21 @@ class JobModel:
             first, end = self.layer_units[m]
             self._advance_units(end - 1)
             if self.layers[m][0].casout:
-                done = self.fill_time[end - 1]
+                done = self.fill_time[end - 1] + self.lat.cascade_done
             else:
                 done = 0.0
                 for store in self.layer_stores[m]:
                     self._advance_store(store)
                     done = max(done, store.response)
             self.completion[m] = done
-            _, response = self.wr.burst(done + self.lat.status_start, 4)
-            self.status_done[m] = response
         return self.completion[m]
 
     def _advance_reads(self, target):
+        lat = self.lat
         while target.done is None:
             item = self.reads[self.read_cursor]
             if item.kind == "desc":
-                t = self._start(item.layer) if self.first_in_job[item.layer] else \
-                    self._check(item.layer - 1)
+                t = self._request(item.layer)
             else:
                 t = self._issue(item.layer)
             for event in item.gate_release:
@@ -452,7 +516,9 @@ class JobModel:
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
                     done = max(done, self.rd.burst(t, beats))
-            item.done = done + self.lat.load_done
+                    if item.kind != "desc":
+                        self.first_ar.setdefault(item.layer, self.rd.ar_free - lat.ar_spacing)
+            item.done = done
             self.read_cursor += 1
 
     def _advance_units(self, target):
@@ -460,41 +526,46 @@ class JobModel:
         while self.unit_cursor <= target:
             unit = self.units[self.unit_cursor]
             m = unit.layer
+            first_of_layer = unit.index == self.layer_units[m][0]
+
+            # Wait for operands, cascaded input and a free output slot
             data_ready = 0.0
             for item in unit.reads:
                 self._advance_reads(item)
-                data_ready = max(data_ready, item.done)
+                data_ready = max(data_ready, item.done + lat.step_lead)
             if unit.cascade_from >= 0:
-                data_ready = max(data_ready, self._completion(unit.cascade_from))
+                _, producer_end = self.layer_units[unit.cascade_from]
+                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.step_lead)
             for event in unit.release:
                 if event is not None:
-                    data_ready = max(data_ready, self._event(event))
-            if unit.index == self.layer_units[m][0]:
-                data_ready = max(data_ready, self._issue(m))
-            credit_ready = self.acks[-2] if unit.pass_start and len(self.acks) >= 2 else 0.0
-
-            # Start the step at once unless data or a drain credit is missing
+                    data_ready = max(data_ready, self._event(event) + lat.step_lead)
+            if first_of_layer:
+                data_ready = max(data_ready, self._issue(m) + lat.step_lead)
             free = self.prev_end
-            begin = max(free, data_ready, credit_ready)
-            if data_ready > free and data_ready >= credit_ready:
-                begin += lat.tenc
+            begin = max(free, data_ready)
             counted_from = free
-            if unit.index == self.layer_units[m][0] or begin > free:
-                counted_from = max(free, self._start(m))
-            gap = max(0.0, begin - counted_from)
-            if data_ready >= credit_ready:
-                self.result[m].dma_wait += gap
-            else:
-                self.result[m].post_wait += gap
-            unit.end = begin + unit.duration
+            if first_of_layer:
+                origin = self.first_ar.get(m, self._issue(m)) + lat.wait_origin
+                counted_from = max(free, origin)
+            self.result[m].dma_wait += max(0.0, begin - counted_from)
+
+            # Hold the last step of a pass until every earlier pass is acknowledged
+            body_end = begin + unit.duration - unit.last
+            last_begin = body_end
+            if unit.pass_end and self.acks:
+                last_begin = max(body_end, self.acks[-1])
+            self.result[m].post_wait += last_begin - body_end
+            unit.end = last_begin + unit.last
             self.prev_end = unit.end
 
-            # Hand the finished pass to the post-processor
+            # Post-process the finished pass
             if unit.pass_end:
-                ack = max(unit.end + lat.pe, self.post_free)
-                self.post_free = ack + unit.pixels
+                drain_valid = unit.end - 1 + lat.drain
+                cycles = unit.pixels * (2 if unit.out16 else 1)
+                ack = max(drain_valid, self.post_free) + cycles + lat.post_ack
+                self.post_free = ack
                 self.acks.append(ack)
-                self.fill_time[unit.index] = self.post_free + lat.post
+                self.fill_time[unit.index] = ack + lat.post_fill
             self.unit_cursor += 1
             self._issue_stores()
 
@@ -503,14 +574,8 @@ class JobModel:
             store = self.stores[self.store_cursor]
             if store.fill_unit >= self.unit_cursor:
                 return
-            ready = self.fill_time[store.fill_unit] + self.lat.store_start
-            last_aw = ready
-            response = ready
-            for addr, words in store.runs:
-                for _, beats in bursts(addr, words):
-                    t_aw, resp = self.wr.burst(ready, beats)
-                    last_aw = max(last_aw, t_aw)
-                    response = max(response, resp)
+            ready = self.fill_time[store.fill_unit] + self.lat.store_lead
+            last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
             self.store_cursor += 1
