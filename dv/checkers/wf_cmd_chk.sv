@@ -1,0 +1,155 @@
+// Command processor checker
+
+module wf_cmd_chk #(
+    parameter int RCMD_BITS = 1,
+    parameter int WCMD_BITS = 1,
+    parameter int CCMD_BITS = 1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 cmd_clear,
+    input logic                 dma_idle,
+    input logic                 post_idle,
+    input logic [          2:0] cmd_qlevel,
+    input logic                 queue_valid,
+    input logic                 queue_ready,
+    input logic                 regs_push_valid,
+    input logic                 cmd_push_err,
+    input logic                 cmd_rd_valid,
+    input logic [RCMD_BITS-1:0] cmd_rd_cmd,
+    input logic                 dma_rd_ready,
+    input logic                 cmd_wr_valid,
+    input logic [WCMD_BITS-1:0] cmd_wr_cmd,
+    input logic                 dma_wr_ready,
+    input logic                 cmd_cmp_valid,
+    input logic [CCMD_BITS-1:0] cmd_cmp_cmd,
+    input logic                 opf_cmp_ready,
+    input logic [          3:0] tok_act_full,
+    input logic [          1:0] tok_wgt_full,
+    input logic [          3:0] dma_act_fill,
+    input logic [          3:0] post_act_fill,
+    input logic [          3:0] opf_act_release,
+    input logic [          3:0] dma_act_release,
+    input logic [          1:0] dma_wgt_fill,
+    input logic [          1:0] opf_wgt_release,
+    input logic                 cmd_ev_job_done,
+    input logic                 cmd_ev_error,
+    input logic                 cmd_ev_abort_done
+);
+
+  localparam logic [2:0] QUEUE_DEPTH = 3'd4;
+
+  // Job queue bounds
+  a_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_qlevel <= QUEUE_DEPTH)
+  else $error("job queue level %0d over depth", cmd_qlevel);
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ready |-> queue_valid)
+  else $error("job queue popped while empty");
+
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      (cmd_qlevel == QUEUE_DEPTH) && !queue_ready && regs_push_valid |=> cmd_push_err)
+  else $error("push to a full queue not refused");
+
+  // Slot token rules
+  a_act_fill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      ((dma_act_fill | post_act_fill) & tok_act_full) == 4'd0)
+  else $error("activation slot filled while full");
+
+  a_act_fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) (dma_act_fill & post_act_fill) == 4'd0)
+  else $error("two producers filled one slot");
+
+  a_act_release_full :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      ((opf_act_release | dma_act_release) & ~tok_act_full) == 4'd0)
+  else $error("activation slot released while empty");
+
+  a_act_release_one :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) (opf_act_release & dma_act_release) == 4'd0)
+  else $error("two consumers released one slot");
+
+  a_wgt_fill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) (dma_wgt_fill & tok_wgt_full) == 2'd0)
+  else $error("weight slot filled while full");
+
+  a_wgt_release_full :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) (opf_wgt_release & ~tok_wgt_full) == 2'd0)
+  else $error("weight slot released while empty");
+
+  // Command channels hold valid and payload until taken
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_rd_valid && !dma_rd_ready |=> cmd_rd_valid && $stable(
+      cmd_rd_cmd
+  ))
+  else $error("read command dropped or changed before ready");
+
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_wr_valid && !dma_wr_ready |=> cmd_wr_valid && $stable(
+      cmd_wr_cmd
+  ))
+  else $error("write command dropped or changed before ready");
+
+  a_cmp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_cmp_valid && !opf_cmp_ready |=> cmd_cmp_valid && $stable(
+      cmd_cmp_cmd
+  ))
+  else $error("compute command dropped or changed before ready");
+
+  // Clear only once the engines are idle
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_clear |-> dma_idle && post_idle)
+  else $error("cmd_clear while an engine is busy");
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_clear |=> !cmd_clear)
+  else $error("cmd_clear longer than one cycle");
+
+  a_event_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_ev_error && cmd_ev_abort_done))
+  else $error("error and abort done in one cycle");
+
+endmodule
+
+bind wf_cmd wf_cmd_chk #(
+    .RCMD_BITS(RCMD_W),
+    .WCMD_BITS(WCMD_W),
+    .CCMD_BITS(CCMD_W)
+) u_cmd_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_clear        (cmd_clear),
+    .dma_idle         (dma_idle),
+    .post_idle        (post_idle),
+    .cmd_qlevel       (cmd_qlevel),
+    .queue_valid      (queue_valid),
+    .queue_ready      (queue_ready),
+    .regs_push_valid  (regs_push_valid),
+    .cmd_push_err     (cmd_push_err),
+    .cmd_rd_valid     (cmd_rd_valid),
+    .cmd_rd_cmd       (cmd_rd_cmd),
+    .dma_rd_ready     (dma_rd_ready),
+    .cmd_wr_valid     (cmd_wr_valid),
+    .cmd_wr_cmd       (cmd_wr_cmd),
+    .dma_wr_ready     (dma_wr_ready),
+    .cmd_cmp_valid    (cmd_cmp_valid),
+    .cmd_cmp_cmd      (cmd_cmp_cmd),
+    .opf_cmp_ready    (opf_cmp_ready),
+    .tok_act_full     (tok_act_full),
+    .tok_wgt_full     (tok_wgt_full),
+    .dma_act_fill     (dma_act_fill),
+    .post_act_fill    (post_act_fill),
+    .opf_act_release  (opf_act_release),
+    .dma_act_release  (dma_act_release),
+    .dma_wgt_fill     (dma_wgt_fill),
+    .opf_wgt_release  (opf_wgt_release),
+    .cmd_ev_job_done  (cmd_ev_job_done),
+    .cmd_ev_error     (cmd_ev_error),
+    .cmd_ev_abort_done(cmd_ev_abort_done)
+);
