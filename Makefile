@@ -5,6 +5,7 @@ override BUILD := $(abspath $(BUILD))
 VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= 2
 
 RTL_INC := rtl/include
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -68,9 +69,84 @@ test-top: tb
 test: test-units test-top
 
 # Proofs
+FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(BUILD)/formal/wf_fifo wf_fifo.sby
+	@pass=0; fail=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  echo "formal $$proof: running"; \
+	  if (cd dv/formal && sby -f --prefix $(BUILD)/formal/$$proof $$proof.sby) > $(BUILD)/formal/$$proof.log 2>&1; \
+	  then echo "formal $$proof: PASS"; pass=$$((pass+1)); \
+	  else echo "formal $$proof: FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$$proof.log | tail -8; fail=$$((fail+1)); fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; test $$fail -eq 0
 
 clean:
 	rm -rf $(BUILD)
+
+# Customer targets on a build with toggle counters on the PE registers
+.PHONY: targets
+targets:
+	@mkdir -p $(BUILD)/targets/tb
+	$(PYTHON) dv/targets.py --write-vlt $(BUILD)/targets/pe_toggle.vlt
+	$(VERILATOR) $(VFLAGS) --coverage-toggle --coverage-max-width 4096 --top-module tb_top \
+	  -Mdir $(BUILD)/targets/tb $(BUILD)/targets/pe_toggle.vlt \
+	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(BUILD)/targets/tb/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/targets/tb/build.log; exit 1)
+	$(PYTHON) dv/targets.py --sim $(BUILD)/targets/tb/sim --out $(BUILD)/targets
+
+# Synthesize with ORFS and time the netlist with OpenSTA
+SYNTH_TOP ?= wf_npu_top
+STA ?= sta
+SYNTH_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(SYNTH_TOP) \
+  WORK_HOME=$(BUILD)/synth
+
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: Yosys on $(SYNTH_TOP), log in $(BUILD)/synth/logs"
+	cd $(BUILD)/synth && TMPDIR=/tmp TERM=dumb $(SYNTH_ORFS) synth
+	@echo "synth: OpenSTA at the slow and fast corners"
+	cd $(BUILD)/synth && $(SYNTH_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(JOBS)"
+
+# Line, branch and cover point coverage over the CI list and the unit testbenches
+.PHONY: coverage coverage-tb
+COVERAGE := $(BUILD)/coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_MIN := 90
+
+coverage-tb:
+	@mkdir -p $(COVERAGE)/tb
+	@echo "coverage: building the top-level testbench"
+	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_top -Mdir $(COVERAGE)/tb \
+	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(COVERAGE)/tb/build.log 2>&1 \
+	  || (tail -30 $(COVERAGE)/tb/build.log; exit 1)
+
+coverage-unit-%:
+	@mkdir -p $(COVERAGE)/unit-$*
+	@echo "coverage: building unit $*"
+	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_$* -Mdir $(COVERAGE)/unit-$* \
+	  -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COVERAGE)/unit-$*/build.log 2>&1 \
+	  || (tail -30 $(COVERAGE)/unit-$*/build.log; exit 1)
+	@echo "coverage: running unit $*"
+	@rm -f $(COVERAGE)/unit-$*/coverage.dat
+	cd $(COVERAGE)/unit-$* && ./sim +verilator+rand+reset+2 +verilator+seed+1 \
+	  +verilator+coverage+file+coverage.dat > run.log 2>&1; \
+	  if grep -q "TEST PASSED" run.log; then echo "unit $*: PASS"; else echo "unit $*: FAIL"; fi
+
+# Test failures are printed and do not stop the report, which judges the figure alone
+coverage: coverage-tb $(addprefix coverage-unit-,$(UNITS))
+	rm -rf $(COVERAGE)/cases/run
+	-WF_COVERAGE_SIM=$(COVERAGE)/tb/sim $(PYTHON) dv/run_tests.py --sim dv/coverage/sim_cov.sh \
+	  --build $(COVERAGE)/cases --list dv/tests/lists/ci.txt
+	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --min $(COVERAGE_MIN) \
+	  --out $(COVERAGE)/report $(COVERAGE)/unit-*/coverage.dat \
+	  $(COVERAGE)/cases/run/*/coverage.dat
+
+# Mutants: each row of dv/mutants/mutants.tsv applied to a copy and run against its test
+.PHONY: mutants
+mutants:
+	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh

@@ -245,7 +245,8 @@ Code   Name         The layer is rejected when
 0x12   BAD_SHAPE    IN_W, IN_H, IN_C or OUT_C is 0; the padded input is smaller
                     than the kernel; depthwise with IN_C different from OUT_C;
                     fully connected with IN_W or IN_H other than 1; ST_W or ST_H
-                    is 0; IN_PITCH below ``IN_W x IN_WPP`` without CASIN;
+                    is 0; OUT_W or OUT_H above 1023; GROUP_WORDS above
+                    16383; IN_PITCH below ``IN_W x IN_WPP`` without CASIN;
                     OUT_PIX below OUT_WPP or OUT_PITCH below ``ST_W x OUT_PIX``
                     without CASOUT
 0x13   BAD_TILE     convolution or depthwise with T zero or odd or TG zero;
@@ -314,7 +315,9 @@ the least significant byte (or halfword), and padded with zeros to a whole
 word. Pixel ``(y, x)`` of an input map starts at
 ``IN_ADDR + 8 (y IN_PITCH + x IN_WPP)``, and of an output map at
 ``OUT_ADDR + 8 (y OUT_PITCH + x OUT_PIX)``. The block writes exactly the
-OUT_WPP words of every stored pixel and nothing between pixels or rows, so a
+OUT_WPP words of every stored pixel and nothing between pixels or rows (an
+INT16 output group of 8 channels takes two words, and a last group with 4 or
+fewer channels takes one), so a
 pitch larger than the data leaves the gap untouched. With OUT_PIX larger than
 OUT_WPP you can let several layers write disjoint channel ranges of one map,
 and with pitches larger than the width you can split a wide map into column
@@ -462,7 +465,7 @@ ERROR or ABORT is pending
 JOB_PUSH write and a job start in  the job that starts is the oldest; the push
 the same cycle                     is judged against the queue after the start
 W1C and a new event on one bit     the bit stays set
-ABORT while idle                   IRQ_STATUS.ABORT is set at once
+ABORT while idle                   IRQ_STATUS.ABORT is set within 8 cycles
 ABORT during an error drain        the drain completes as an abort (ABORT set,
                                    ERROR not set)
 APB access during reset            held with PREADY low until the reset releases
@@ -501,8 +504,8 @@ Performance model
 The reference model predicts each layer's TOTAL, STEPPING, DMA_WAIT and
 POST_WAIT cycles from the actual operands. Steps last L cycles as above and
 run back to back. The post-processor handles one pixel of 8 channels per
-cycle, so a pass needs as many cycles as it has valid convolution outputs
-(before pooling). The
+cycle (two cycles with OUT16), so a pass needs as many cycles as it has valid
+convolution outputs (before pooling). The
 array holds the last step of a pass until the post-processor has taken every
 earlier pass. DMA traffic is modelled as bursts of up to 16 beats
 with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
@@ -511,6 +514,11 @@ channel ahead only if each row tile computes for at least as long as its
 output words take on the AXI bus, ``ST_W x OUT_WPP x T_stored / r`` cycles at a
 ready rate of ``r`` words per cycle, and otherwise DMA_WAIT grows by the
 difference.
+
+The fixed latencies of the block (descriptor fetch and check, load start,
+read address spacing, step lead, drain, store tail) are listed with their
+values in the Cycle model section of the verification guide, and the model
+uses exactly those.
 
 The convolution speedup estimate is ``P^2 / (mean activation terms x mean
 weight terms)`` for base precision ``P``. The model reports it beside the

@@ -119,6 +119,9 @@ module wf_cmd_check (
 
   assign done = stage_valid[STAGES-1];
 
+  // Largest group that the layer context can carry
+  localparam [21:0] GROUP_WORDS_MAX = (22'd1 << LCTX_GROUP_WORDS_W) - 22'd1;
+
   // Stage 1: sums, words per pixel, group counts
   reg  [10:0] ext_w_s1;
   reg  [10:0] ext_h_s1;
@@ -252,7 +255,8 @@ module wf_cmd_check (
       ext_short_s2 || (is_dw && (in_c != out_c)) || (is_fc && ((in_w != 10'd1) || (in_h != 10'd1))) ||
       (!cas_in && ({11'd0, in_pitch} < in_w_wpp_s2)) ||
       (!cas_out && (({5'd0, out_pix} < out_wpp_s1) || ({7'd0, out_pitch} < st_w_pix_s4))) ||
-      (st_w_s3 == 11'd0) || (st_h_s3 == 11'd0);
+      (st_w_s3 == 11'd0) || (st_h_s3 == 11'd0) || out_w_s2[10] || out_h_s2[10] ||
+      (group_words_s3 > GROUP_WORDS_MAX);
 
   wire bad_tile_conv = (tile_rows == 8'd0) || tile_rows[0] || (tile_groups == 8'd0) ||
       (in_tile_s3 > SLOT_WORDS) || (out_tile_s6 > SLOT_WORDS);

@@ -324,6 +324,7 @@ def check_layer(layer, prev=None, nxt=None, first=True, last=True):
     shape_ok = not bad_shape and d.kh and d.kw
     if shape_ok:
         bad_shape |= d.st_w == 0 or d.st_h == 0
+        bad_shape |= d.out_w > 1023 or d.out_h > 1023 or d.group_words > 16383
         if not d.casin:
             bad_shape |= d.in_pitch < d.in_w * d.in_wpp
         if not d.casout:

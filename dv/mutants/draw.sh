@@ -23,11 +23,13 @@ control='if \(|case|valid|ready|state|full|empty|done|busy|flush|clear|fill|rele
 grep -P "\t.*(${control})" "$candidates" > "$candidates.control" || true
 grep -vP "\t.*(${control})" "$candidates" > "$candidates.data" || true
 
-# Skip lines already in the table
-touch "$table"
+# Start the table with its header
+[ -s "$table" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+next_id=$(($(wc -l < "$table")))
 drawn=$(mktemp)
+rows=$(mktemp)
 for kind in control data; do
-  cut -f1,2 "$table" | sed 's/\t/:/' > "$drawn"
+  cut -f2,3 "$table" | sed 's/\t/:/' > "$drawn"
   awk -F'\t' 'NR==FNR { seen[$0] = 1; next } !(($1 ":" $2) in seen)' "$drawn" \
     "$candidates.$kind" \
     | shuf -n "$half" --random-source=<(yes "$seed-$kind") \
@@ -47,7 +49,23 @@ for kind in control data; do
           (my $new_trim = $new) =~ s/^\s+//;
           print join("\t", $file, $line, "'"$kind"'", $old_trim, $new_trim);
           last;
-        }' >> "$table"
+        }' >> "$rows"
 done
-echo "mutant table: $(wc -l < "$table") rows in $table"
-rm -f "$candidates" "$candidates.control" "$candidates.data" "$drawn"
+
+# Number the rows and name the test that must catch each one
+while IFS=$'\t' read -r file line kind old new; do
+  case $(basename "$file") in
+    wf_tenc*) test=unit-tenc ;;
+    wf_spad* | wf_sram*) test=unit-spad ;;
+    wf_pe* | wf_hist* | wf_addtree* | wf_clk_gate*) test=unit-pe ;;
+    wf_post*) test=unit-post ;;
+    wf_opf*) test=unit-opf ;;
+    wf_dma* | wf_fifo*) test=unit-dma ;;
+    wf_cmd* | wf_regs* | wf_reset_sync*) test=unit-cmd ;;
+    *) test=top:conv3x3_s1_pad1_int8 ;;
+  esac
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$kind" "$old" "$new" "$test" >> "$table"
+  next_id=$((next_id + 1))
+done < "$rows"
+echo "mutant table: $(($(wc -l < "$table") - 1)) rows in $table"
+rm -f "$candidates" "$candidates.control" "$candidates.data" "$drawn" "$rows"
