@@ -9,3 +9,6 @@ dv/checkers/wf_post_chk.sv
 dv/checkers/wf_spad_chk.sv
 dv/checkers/wf_tenc_chk.sv
 dv/checkers/wf_cover.sv
+dv/checkers/wf_cmd_tok_chk.sv
+dv/checkers/wf_cmd_queue_chk.sv
+dv/checkers/wf_tenc_ser_chk.sv
