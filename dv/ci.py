@@ -69,6 +69,8 @@ def main():
         ("elab", make + ["elab"], 900),
         ("unit tests", make + ["test-units"], 1800),
         ("top tests", make + ["test-top"], 2400),
+        ("model self-test", [sys.executable, "dv/model/selftest.py"], 900),
+        ("formal", make + ["formal"], 1800),
     ]
     for name, cmd, timeout in steps:
         step_passed, step_failed = run_step(name, cmd, timeout)

@@ -589,6 +589,33 @@ def rd_err_prefetch_r3():
     return c
 
 
+@case("double_error_s4")
+def double_error_s4():
+    c = Case("double_error_s4", 143)
+    stored = traffic_layer(c)
+    failing = c.add_job([stored], partial=True)
+    bad = variant(make_layer(c, 8, 8, 8, 8), kh=0)
+    discarded = c.add_job([bad], run=False)
+    fresh = make_layer(c, 8, 8, 8, 8)
+    job = c.add_job([fresh], phase=1)
+    c.finish()
+
+    # Fail the last store of the first job after the look-ahead check of the next job failed
+    y_lo, _ = stored.row_tiles[-1]
+    lo = stored.out_addr + 8 * y_lo * stored.out_pitch
+    hi = stored.out_addr + 8 * stored.st_h * stored.out_pitch
+    c.standard_start(axi_seed=c.seed)
+    c.line(f"wr_err {lo:x} {hi:x}")
+    c.push(failing)
+    c.push(discarded)
+    c.wait_irq(0x2, err_info=0x02 | failing["number"] << 24)
+    c.line("clear_err")
+    c.push(job)
+    c.wait_irq(0x1)
+    c.finish_script(jobs_done=1)
+    return c
+
+
 @case("abort_random_r2")
 def abort_random_r2():
     c = Case("abort_random_r2", 141)

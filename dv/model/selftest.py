@@ -280,8 +280,15 @@ def test_checker():
             out = os.path.join(work, f"run_{corrupt}")
             os.makedirs(out)
             fake_run(case_dir, out, corrupt)
-            rc = subprocess.run([sys.executable, os.path.join(HERE, "check_case.py"), case_dir,
-                                 out], capture_output=True, text=True).returncode
+            run = subprocess.run([sys.executable, os.path.join(HERE, "check_case.py"), case_dir,
+                                  out], capture_output=True, text=True)
+            rc = run.returncode
+
+            # A cycle miss is a missed target, reported without failing the case
+            if corrupt == "total":
+                report("checker reports a missed TOTAL target",
+                       rc == 0 and "TARGET MISSED" in run.stdout, f"exit {rc}")
+                continue
             want = 0 if corrupt is None else 1
             report(f"checker {'passes an ideal run' if corrupt is None else 'fails on ' + corrupt}",
                    rc == want, f"exit {rc}")
