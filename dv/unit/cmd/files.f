@@ -10,3 +10,5 @@ rtl/wf_cmd_tok.v
 rtl/wf_cmd.v
 dv/checkers/wf_apb_chk.sv
 dv/checkers/wf_cmd_chk.sv
+dv/checkers/wf_cmd_tok_chk.sv
+dv/checkers/wf_cmd_queue_chk.sv
