@@ -25,14 +25,15 @@ class Latencies:
     desc_pair: int = 8
     load_start: int = 36
     fc_load_start: int = 25
-    late_issue: int = 33
+    status_queue: int = 6
+    status_done: int = 78
     ar_spacing: int = 3
     read_free: int = 2
     step_lead: int = 10
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
-    slot_release: int = 13
+    slot_release: int = -5
     post_fill: int = 5
     store_lead: int = 40
     cascade_done: int = 27
@@ -423,7 +424,8 @@ class JobModel:
         kind, target = event
         if kind == "unit":
             self._advance_units(target)
-            return self.units[target].end + self.lat.slot_release
+            unit = self.units[target]
+            return unit.end - unit.last + self.lat.slot_release
         self._advance_store(target)
         return target.release
 
@@ -467,15 +469,10 @@ class JobModel:
         t = self._check(m) + setup
         if layer.casout and m + 1 < len(self.layers):
             t = max(t, self._check(m + 1) + setup)
-        if m >= 2:
-            t = max(t, self._completion(m - 2))
 
-            # Hold the layer to its start when the status write of layer m - 2 queues
-            # behind the store of layer m - 1, because layer m - 2 is still in flight then.
-            previous = self.layers[m - 1][0]
-            if not previous.casout and self._issue(m - 1) < self._completion(m - 2):
-                late = lat.late_issue - (lat.load_start - setup)
-                t = max(t, self._completion(m - 1) + late)
+        # Wait for the status write of layer m - 2 to be answered
+        if m >= 2:
+            t = max(t, self._completion(m - 2) + lat.status_done)
         self.issue_time[m] = t
         return t
 
@@ -575,6 +572,10 @@ class JobModel:
             if store.fill_unit >= self.unit_cursor:
                 return
             ready = self.fill_time[store.fill_unit] + self.lat.store_lead
+
+            # Hold the store until the previous layer's status write is queued
+            if store.layer >= 1:
+                ready = max(ready, self._completion(store.layer - 1) + self.lat.status_queue)
             last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
