@@ -41,6 +41,10 @@ module wf_post (
   localparam integer AW = SPAD_ACT_AW;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_LEVEL_W = 3;
+  localparam integer QUEUE_SLICE_W = 32;
+  localparam integer QUEUE_SLICES = (PASS_W + QUEUE_SLICE_W - 1) / QUEUE_SLICE_W;
+  localparam integer BYTE_W = 8;
+  localparam integer SELECT_BYTES = NPU_ACC_W / BYTE_W;
   localparam integer INFLIGHT_W = 5;
   localparam [PASS_NF_W-1:0] HALF_GROUP = 4;
 
@@ -92,28 +96,44 @@ module wf_post (
   wire post_advance;
 
   // Queue pass records
-  // The head entry stays in place while its pass is issued, so its fields
-  // are read directly from the FIFO and captured at s1.
+  // The record is split over narrow FIFOs that move in step, so each read
+  // pointer drives only its own slice of the head multiplexer. Slice 0
+  // provides the handshake and level for the whole queue.
   wire head_valid;
   wire head_pop;
   wire [PASS_W-1:0] head;
   wire [FIFO_LEVEL_W-1:0] head_level;
+  wire [QUEUE_SLICES-1:0] slice_wr_ready;
+  wire [QUEUE_SLICES-1:0] slice_rd_valid;
+  wire [QUEUE_SLICES*FIFO_LEVEL_W-1:0] slice_level;
 
-  wf_fifo #(
-      .WIDTH(PASS_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_pass_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clr     (cmd_clear),
-      .wr_valid(opf_pass_valid),
-      .wr_ready(post_pass_ready),
-      .wr_data (opf_pass),
-      .rd_valid(head_valid),
-      .rd_ready(head_pop),
-      .rd_data (head),
-      .level   (head_level)
-  );
+  genvar slice;
+  generate
+    for (slice = 0; slice < QUEUE_SLICES; slice = slice + 1) begin : g_queue
+      localparam integer LOW = slice * QUEUE_SLICE_W;
+      localparam integer WIDTH = (PASS_W - LOW < QUEUE_SLICE_W) ? (PASS_W - LOW) : QUEUE_SLICE_W;
+
+      wf_fifo #(
+          .WIDTH(WIDTH),
+          .DEPTH(FIFO_DEPTH)
+      ) u_pass_fifo (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clr     (cmd_clear),
+          .wr_valid(opf_pass_valid),
+          .wr_ready(slice_wr_ready[slice]),
+          .wr_data (opf_pass[LOW+:WIDTH]),
+          .rd_valid(slice_rd_valid[slice]),
+          .rd_ready(head_pop),
+          .rd_data (head[LOW+:WIDTH]),
+          .level   (slice_level[slice*FIFO_LEVEL_W+:FIFO_LEVEL_W])
+      );
+    end
+  endgenerate
+
+  assign post_pass_ready = slice_wr_ready[0];
+  assign head_valid = slice_rd_valid[0];
+  assign head_level = slice_level[0+:FIFO_LEVEL_W];
 
   wire head_out16 = head[PASS_OUT16_LSB];
   wire head_relu = head[PASS_RELU_LSB];
@@ -145,7 +165,10 @@ module wf_post (
     head[PASS_OUT_H_LSB+:PASS_OUT_H_W],
     head[PASS_OUT_C_LSB+:PASS_OUT_C_W],
     head[PASS_CLAIM_LSB],
-    head_level
+    head_level,
+    slice_wr_ready,
+    slice_rd_valid,
+    slice_level
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -157,6 +180,8 @@ module wf_post (
   wire seq_last;
   wire [COL_W-1:0] seq_col;
   wire seq_row;
+  wire [CHANNELS*SELECT_BYTES*COL_W-1:0] seq_col_copy;
+  wire [CHANNELS*SELECT_BYTES-1:0] seq_row_copy;
   wire seq_busy;
 
   wf_post_seq u_seq (
@@ -181,6 +206,8 @@ module wf_post (
       .seq_last           (seq_last),
       .seq_col            (seq_col),
       .seq_row            (seq_row),
+      .seq_col_copy       (seq_col_copy),
+      .seq_row_copy       (seq_row_copy),
       .seq_busy           (seq_busy),
       .post_drain_ack     (post_drain_ack),
       .post_stat_wait_slot(post_stat_wait_slot)
@@ -190,18 +217,28 @@ module wf_post (
 
   // Requantize eight channels side by side
   wire [CHANNELS*VALUE_W-1:0] lane_value;
-  wire [COL_W:0] pixel_index = {seq_col, seq_row};
 
   genvar lane;
+  genvar byte_index;
   generate
     for (lane = 0; lane < CHANNELS; lane = lane + 1) begin : g_lane
       wire [PIXELS*NPU_ACC_W-1:0] lane_drain = arr_drain_data[lane*PIXELS*NPU_ACC_W+:PIXELS*NPU_ACC_W];
       wire [PARAM_W-1:0] lane_param = head_params[lane*PARAM_W+:PARAM_W];
+      wire [NPU_ACC_W-1:0] lane_acc;
+
+      // Pick the pixel one byte at a time
+      for (byte_index = 0; byte_index < SELECT_BYTES; byte_index = byte_index + 1) begin : g_byte
+        localparam integer COPY = lane * SELECT_BYTES + byte_index;
+        localparam integer OFFSET = byte_index * BYTE_W;
+        wire [COL_W:0] pixel_index = {seq_col_copy[COPY*COL_W+:COL_W], seq_row_copy[COPY]};
+
+        assign lane_acc[OFFSET+:BYTE_W] = lane_drain[pixel_index*NPU_ACC_W+OFFSET+:BYTE_W];
+      end
 
       wf_post_rq u_rq (
           .clk       (clk),
           .rq_advance(post_advance),
-          .rq_acc    (lane_drain[pixel_index*NPU_ACC_W+:NPU_ACC_W]),
+          .rq_acc    (lane_acc),
           .rq_bias   (lane_param[0+:NPU_ACC_W]),
           .rq_scale  (lane_param[SCALE_LSB+:NPU_ACC_W]),
           .rq_value  (lane_value[lane*VALUE_W+:VALUE_W])

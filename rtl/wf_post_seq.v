@@ -22,6 +22,8 @@ module wf_post_seq (
     seq_last,
     seq_col,
     seq_row,
+    seq_col_copy,
+    seq_row_copy,
     seq_busy,
     post_drain_ack,
     post_stat_wait_slot
@@ -34,6 +36,8 @@ module wf_post_seq (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer COL_W = 3;
+  localparam integer BYTE_W = 8;
+  localparam integer COPIES = NPU_ROWS * NPU_ACC_W / BYTE_W;
   localparam integer COUNT_W = PASS_NCOLS_W;
   localparam [PASS_NROWS_W-1:0] TWO_ROWS = 2;
 
@@ -58,6 +62,8 @@ module wf_post_seq (
   output wire seq_last;
   output wire [COL_W-1:0] seq_col;
   output wire seq_row;
+  output wire [COPIES*COL_W-1:0] seq_col_copy;
+  output wire [COPIES-1:0] seq_row_copy;
   output wire seq_busy;
   output wire post_drain_ack;
   output wire post_stat_wait_slot;
@@ -95,6 +101,10 @@ module wf_post_seq (
   assign seq_row   = seq_row_q;
 
   // Step through columns with the row innermost
+  wire step_home = cmd_clear | (seq_emit & seq_last);
+  wire step_col = seq_emit & ~seq_last & last_row;
+  wire step_row = seq_emit & ~seq_last & ~last_row;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_run   <= 1'b0;
@@ -108,23 +118,49 @@ module wf_post_seq (
       seq_row_q <= 1'b0;
     end else begin
       seq_ack <= seq_emit & seq_last;
-      if (seq_emit) begin
-        if (seq_last) begin
-          seq_run   <= 1'b0;
-          seq_col_q <= {COL_W{1'b0}};
-          seq_row_q <= 1'b0;
-        end else begin
-          seq_run <= 1'b1;
-          if (last_row) begin
-            seq_col_q <= seq_col_q + 1'b1;
-            seq_row_q <= 1'b0;
-          end else begin
-            seq_row_q <= 1'b1;
-          end
-        end
+      if (seq_emit) seq_run <= ~seq_last;
+      if (step_home) begin
+        seq_col_q <= {COL_W{1'b0}};
+        seq_row_q <= 1'b0;
+      end else if (step_col) begin
+        seq_col_q <= seq_col_q + 1'b1;
+        seq_row_q <= 1'b0;
+      end else if (step_row) begin
+        seq_row_q <= 1'b1;
       end
     end
   end
+
+  // Duplicate the pixel select
+  // Each copy drives one byte of one lane in the drain multiplexer. Every
+  // copy counts from its own state, because copies loaded from one shared
+  // next value are merged back into a single flop by synthesis. The row can
+  // toggle because it is always low when step_row is asserted.
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      reg [COL_W-1:0] seq_col_dup;
+      reg seq_row_dup;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_col_dup <= {COL_W{1'b0}};
+          seq_row_dup <= 1'b0;
+        end else if (step_home) begin
+          seq_col_dup <= {COL_W{1'b0}};
+          seq_row_dup <= 1'b0;
+        end else if (step_col) begin
+          seq_col_dup <= seq_col_dup + 1'b1;
+          seq_row_dup <= 1'b0;
+        end else if (step_row) begin
+          seq_row_dup <= ~seq_row_dup;
+        end
+      end
+
+      assign seq_col_copy[copy*COL_W+:COL_W] = seq_col_dup;
+      assign seq_row_copy[copy] = seq_row_dup;
+    end
+  endgenerate
 
   assign seq_busy = seq_run | seq_ack;
   assign post_drain_ack = seq_ack;
