@@ -18,7 +18,7 @@ UNITS := tenc spad pe post opf dma cmd
 all: lint test elab
 
 ci:
-	$(PYTHON) dv/ci.py
+	BUILD=$(BUILD) $(PYTHON) dv/ci.py
 
 # Lint every shipped build with Verilator and slang
 lint: lint-sim lint-asic
@@ -137,7 +137,7 @@ coverage-unit-%:
 	  +verilator+coverage+file+coverage.dat > run.log 2>&1; \
 	  if grep -q "TEST PASSED" run.log; then echo "unit $*: PASS"; else echo "unit $*: FAIL"; fi
 
-# Test failures are printed and do not stop the report, which judges the figure alone
+# A failing test does not stop the target, and the report leaves its coverage out
 coverage: coverage-tb $(addprefix coverage-unit-,$(UNITS))
 	rm -rf $(COVERAGE)/cases/run
 	-WF_COVERAGE_SIM=$(COVERAGE)/tb/sim $(PYTHON) dv/run_tests.py --sim dv/coverage/sim_cov.sh \

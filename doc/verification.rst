@@ -61,11 +61,12 @@ layer of a job that finds the block idle.
   queued job leaves the queue at that request, so its first layer starts
   while the previous job is still running.
 * A layer's commands are issued once its descriptor is checked, and a CASOUT
-  layer also waits for the next descriptor. When the store of layer n - 1
-  was issued before layer n - 2 completed, the status write of layer n - 2
-  queues behind that store, and layer n is issued only when layer n - 1
-  completes. In a long job every second layer is therefore issued at its
-  start.
+  layer also waits for the next descriptor. The command processor tracks two
+  layers, so layer n is also held until the status write of layer n - 2 has
+  its response. Layer n can therefore load and compute while layer n - 1 is
+  still storing.
+* The first store of layer n is held until the status write of layer n - 1
+  is queued, which keeps the status records in layer order.
 * The read engine executes descriptor fetches and loads in command order,
   so a load that waits for a slot or a fence holds every later read. For
   each row tile the input rows are read first, then each weight tile ahead
@@ -78,16 +79,18 @@ layer of a job that finds the block idle.
 * Steps run back to back. The last step of a pass waits until every earlier
   pass is acknowledged. The post-processor acknowledges a pass once it has
   processed it, at one cycle per valid output pixel (two with OUT16).
-* An input load waits for the previous user of its slot, and the first pass
-  of a row tile waits until its output slot has been stored. A load also
-  waits for the write responses of earlier stores that overlap it.
+* An input load waits for the previous user of its slot, which frees the
+  slot near the start of its last step on it. The first pass of a row tile
+  waits until its output slot has been stored. A load also waits for the
+  write responses of earlier stores that overlap it.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
   and issues a burst's address once the burst is buffered. The testbench
   memory answers a write burst one latency after its address, and never
   before its last beat.
 * A layer completes at its last write response, or with CASOUT once its
   output is in the slot. Status record writes are left out of the write
-  channel because they are only 4 beats.
+  channel because they are only 4 beats, and only their two effects on the
+  next layers are modelled.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
 as POST_WAIT when the last step of a pass waited for an acknowledge.
@@ -97,9 +100,16 @@ every ready high (``axi 40 100 1``), from the cycles in ``reads.log`` and
 ``writes.log`` and from the status records. The path from the last load
 beat to the first store beat cannot be split at the ports, so only the sum
 of ``step_lead`` and the post-processor values is fixed by the traces.
-``slot_release`` is the least certain value, because the next load address
-was seen between 19 cycles before and 11 cycles after the end of the last
-step on the slot.
+
+``status_done``, ``status_queue`` and ``slot_release`` were measured at
+``axi 40 80`` with the seeds of the cases. ``status_done`` is 77 to 78
+cycles on layers 2 to 5 of a job of six 1x1 layers on 4x4x8 maps that
+alternate their slots, where nothing else holds the loads.
+``status_queue`` rests on the one store of that job that was held (layer
+1). ``slot_release`` remains the least certain value, because the
+release is not visible at the ports and the model's own step timing
+scatters the estimates by tens of cycles. Every value from -10 to 0 keeps
+the committed cases within 3%, and -5 gives the smallest spread.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -118,8 +128,10 @@ desc_pair       8      the same for a CASOUT layer, whose check needs the next
 load_start      36     last descriptor beat to the layer's first load address
                        (with CASOUT, the last beat of the next descriptor)
 fc_load_start   25     the same for a fully connected layer
-late_issue      33     completion of layer n - 1 to the first load address of a
-                       layer that is issued at its start
+status_done     78     completion of layer n - 2 to the first load address of
+                       layer n
+status_queue    6      completion of layer n - 1 to the first scratchpad read of
+                       a held store of layer n
 ar_spacing      3      cycles between read addresses
 read_free       2      read beat to its buffer entry being free
 step_lead       10     last beat of a tile's loads to its first step
@@ -127,7 +139,7 @@ wait_origin     6      first load address of a layer to the start of its
                        DMA_WAIT count
 drain           5      last cycle of a pass to drain valid
 post_ack        1      last pixel of a pass to its acknowledge
-slot_release    13     end of the last step on a slot to the next load address
+slot_release    -5     start of the last step on a slot to the next load address
                        for it
 post_fill       5      acknowledge of a row tile's last pass to slot full
 store_lead      40     slot full to the store's first scratchpad read
@@ -389,36 +401,35 @@ other line of these files and on every other source, so only the 12
 register declarations carry counters. Verilator sums each bit's toggles
 over the 64 PE instances.
 
-The script passes ``+reset_release_edges=3`` to the testbench. The
-checkers default to 2 edges from ``rst_n`` rising to the end of the
-internal reset, one fewer than the design takes, and report a false alarm
-on the first APB access. With 4 the quiet-in-reset check fails, so 3 is
-exact and no check is relaxed.
-
 Results
 ~~~~~~~
 
-The last run covered 44 cases with 96 layers that have a model TOTAL and
-88 conv layers.
+The last run covered 45 cases with 97 layers that have a model TOTAL and
+89 conv layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   met         44 of 44 cases
-Layer cycles       missed      2 layers over, worst 8.3% (``fc_limit_chunks``
-                               layer 0.0), also ``gesture_net`` seed 2
-                               layer 0.3 at 3.1%
-DMA stalls         missed      84 of 88 conv layers over, worst 52.9%
+Bit-exact output   met         45 of 45 cases
+Layer cycles       missed      2 of 97 layers over, worst 8.6%
+                               (``fc_limit_chunks``)
+DMA stalls         missed      84 of 89 conv layers over, worst 53.9%
                                (``corner_min_values`` layer 0.1), 8.6% of
                                all conv cycles
 PE toggles         met         59.2% (261,929,712 against 442,511,261)
 ================== =========== ============================================
 
+The fully connected layer of 12,288 inputs takes 8.6% longer than the model
+predicts, and the model counts about 7,300 of its cycles as neither stepping
+nor waiting, so its weight stream is modelled wrongly.
+
 The DMA_WAIT shares agree with the model's own prediction within one point
-on 78 of the 88 conv layers. Most of the stall is the first input load of a
-small layer, which no compute can hide at latency 40. Only the large
-layers stay near the limit (``multi_tile_dbl`` 1.7%, ``toggle_dense``
-5.7%).
+on most conv layers. Most of the stall is the first input load of a small
+layer, which no compute can hide at latency 40, and the wait of a chained
+layer for its predecessor's stores. Only the large layers stay near the
+limit (``multi_tile_dbl`` 1.7%, ``toggle_dense`` 5.7%), and the stored
+pointwise layer ``r8_store_bound_1x1`` waits 11.6% for its output slot as
+design review R8 predicted.
 
 The toggle ratio is dominated by the histogram, as shown below.
 
@@ -433,3 +444,187 @@ Register                   Dense         50% zero      Ratio
 ``wf_pe`` accumulators     2,849,632     2,768,232     97.1%
 ``wf_hist.hist_any_s2``    8,922         9,628         107.9%
 ========================== ============= ============= =======
+
+Formal proofs
+-------------
+
+SymbiYosys proves the blocks whose faults simulation finds least easily:
+the slot tokens, the job queue and the term serializer, besides the generic
+FIFO. Each proof drives the unmodified RTL module from a harness in
+``dv/formal`` (``NAME.sby``, ``NAME_formal.sv`` and ``NAME_props.sv``). The
+harness holds the reference state and the strengthening invariants, and
+the properties module holds the rules. Properties are immediate assertions
+in clocked blocks because the Yosys flow accepts no other form. Run every
+proof with::
+
+   make formal BUILD=/your/build/folder
+
+The target prints one line per proof and fails if any proof fails or ends
+undecided. The logs and counterexample traces are placed in
+``$(BUILD)/formal/NAME_TASK``.
+
+======================== ================ ============== ===============================
+Proof                    Module           Method         Properties
+======================== ================ ============== ===============================
+``wf_fifo``              ``wf_fifo``      k-induction,   order, integrity, level, ready
+                                          depth 12       and valid flags
+``wf_cmd_queue``         ``wf_cmd_queue`` k-induction,   jobs leave in push order with
+                                          depth 8        their address and count, none
+                                                         lost or repeated, refusals,
+                                                         job numbers
+``wf_cmd_tok`` safety    ``wf_cmd_tok``   k-induction,   exclusive ownership, ticket
+                                          depth 10       order, no fill while full, no
+                                                         release while empty, weight
+                                                         ring
+``wf_cmd_tok`` progress  ``wf_cmd_tok``   bounded,       every use released within 15
+                                          24 cycles      cycles of its issue
+``wf_tenc_ser``          ``wf_tenc_ser``  bounded,       each term pair presented
+                                          20 cycles      exactly once within A x W
+                                                         cycles, signs, valid low
+                                                         afterwards
+======================== ================ ============== ===============================
+
+The four proofs take about 40 s of processor time.
+
+Slot tokens
+~~~~~~~~~~~
+
+The harness has two producers (DMA load and post-processor) and two
+consumers (operand fetch and DMA store) that follow the ticket protocol of
+the architecture. It issues each use of a slot to one idle producer and one
+idle consumer together, with the slot's next ticket. A producer with ticket
+``t`` starts once ``tok_act_use`` equals ``t`` and the slot is empty, writes
+and then pulses its fill line. A consumer waits for ``t`` and a full slot,
+reads and then pulses its release line. The proof counts fills and releases
+per slot and checks the following:
+
+* a producer never writes while another producer writes the same slot or a
+  consumer of that slot is reading or is allowed to read,
+* every start, fill and release carries the ticket of the slot's current
+  use, so uses happen in ticket order,
+* no fill while the slot is full and no release while it is empty,
+* ``tok_act_use`` equals the release count and ``tok_act_full`` is set
+  exactly between a fill and its release,
+* the weight producer and consumer never hold the same weight slot.
+
+For the progress task every engine starts at most 1 cycle after its gate
+opens and works for 1 or 2 cycles. Under these rules a use is released at
+most 15 cycles after it is issued, because one earlier use of the same slot
+can be ahead of it. The bound is tight, since the proof fails with 14. Note
+that the progress result is bounded to 24 cycles from reset. This covers the
+worst case but not states that are first reached later, such as a ticket
+wrapping from 7 to 0.
+
+Job queue
+~~~~~~~~~
+
+The harness pushes arbitrary jobs and starts jobs at random. The proof
+follows one accepted job through the queue and checks that it leaves intact
+at its position, and that the head's job number equals the accepted pushes
+minus the jobs queued. A push is refused (``push_err`` on the next cycle)
+exactly when the queue is full after this cycle's start, the count is 0, or
+``push_block`` is high. The harness raises ``push_block`` whenever ``clr``
+is high, as the command processor does during a drain, because a push in
+the clearing cycle would be counted and then lost.
+
+Term serializer
+~~~~~~~~~~~~~~~
+
+The harness connects one column serializer and one row serializer to lane
+controls written after the term encoder. ``A`` and ``W`` are the lane maxima
+and the operands have at most ``A`` and ``W`` terms. Digits are limited to
+bits 0 to 5, ``A`` and ``W`` to 3 and the step length to 10 cycles, so 20
+cycles cover two back-to-back steps.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The same rules run in simulation as concurrent assertions in bound
+checkers, which ``dv/checkers/checkers.f`` includes in the top-level build.
+They see only the module ports, so the rules about engines become rules
+about the fill and release lines. Progress depends on the harness engines
+and has no checker form.
+
+========================== ================ ====================================
+Checker                    Bound to         Assertions
+========================== ================ ====================================
+``wf_cmd_tok_chk.sv``      ``wf_cmd_tok``   one fill and one release per slot,
+                                            fill only when empty, release only
+                                            when full, use steps by one on each
+                                            release, flag follows fill and
+                                            release, clear
+``wf_cmd_queue_chk.sv``    ``wf_cmd_queue`` refusal rule, level, order and
+                                            contents against a mirror queue,
+                                            job numbers, clear
+``wf_tenc_ser_chk.sv``     ``wf_tenc_ser``  every term is a digit with its sign,
+                                            no term twice in a step (column) or
+                                            a period (row), hold with valid low,
+                                            stop, clear
+========================== ================ ====================================
+
+Fault checks
+~~~~~~~~~~~~
+
+Every proof was shown to fail on a copy of its module with a one-line
+fault, kept outside the repository.
+
+=================== =============================================== ==================
+Proof               Fault                                           Result
+=================== =============================================== ==================
+``wf_cmd_tok``      use counter advances on fill instead of release fails at step 5
+``wf_cmd_tok``      full flag never cleared by a release            fails at step 7
+``wf_cmd_tok``      progress bound set to 14                        fails
+``wf_cmd_queue``    job number counts every push                    fails at step 3
+``wf_cmd_queue``    zero count accepted                             fails at step 3
+``wf_cmd_queue``    push refused when a start frees the last entry  fails at step 7
+``wf_cmd_queue``    read pointer steps by two                       fails at step 4
+``wf_tenc_ser``     next term taken from the current digit upward   fails at step 4
+``wf_tenc_ser``     ``ser_stop`` ignored                            fails at step 4
+=================== =============================================== ==================
+
+Coverage
+--------
+
+Code coverage is measured with Verilator line and branch points on the RTL.
+The points are collected over every case of the CI list on the top-level
+testbench and over the unit testbenches, each built with ``--coverage-line``
+and ``--coverage-user``. Run it from the repository root without ``-j``,
+because under a parallel make every Verilator compile shares the job slots of
+make instead of running its own 8 jobs.
+
+.. code-block:: sh
+
+   make coverage BUILD=<folder>
+
+Every case runs through ``dv/coverage/sim_cov.sh``, which points the
+coverage file of the run into its own output folder. ``dv/coverage/report.py``
+then merges the files and prints line and branch coverage for each RTL file
+and in total. A point is one code location, and it is hit when any instance
+hit it in a passing run. A failing run keeps its points but adds no hits.
+Testbench and checker files are not counted, and the points on the lines
+listed in ``dv/coverage/exclusions.txt`` are left out, each for the reason
+given there. The target fails when line or branch coverage is below 90%.
+The merged file, an annotated copy of the sources and the table are written
+to ``$BUILD/coverage/report``.
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/checkers/wf_cover.sv``, which is bound to ``wf_npu_top``. The report
+lists the hit count of each. A cover point can be hit only on the top-level
+testbench.
+
+Results
+~~~~~~~
+
+The first run of the target did not finish. The top-level testbench was still
+compiling when the figures below were taken, so they come from the unit
+testbenches alone and include no cover points.
+
+=================== ======== ======== ============================================
+Scope               Line     Branch   Note
+=================== ======== ======== ============================================
+Unit testbenches    88.1%    86.8%    505 line and 836 branch points, 3 excluded
+=================== ======== ======== ============================================
+
+The missed points lie almost all in the post-processor files. The post
+unit testbench passes in its plain build but runs into its watchdog in the
+coverage build, so its hits are left out.

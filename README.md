@@ -75,7 +75,59 @@ testbenches and the top-level case list, and ends with a line
 | `make elab` | Yosys reads the synthesis build and fails on latches, loops, undriven or multiply driven nets and initial values |
 | `make test-units` | unit testbenches of every unit |
 | `make test-top` | top-level cases of `dv/tests/lists/ci.txt` against the reference model |
-| `make formal` | SymbiYosys proofs |
+| `make formal` | SymbiYosys proofs of the FIFO, slot tokens, job queue and term serializer |
+| `make targets` | the customer's four targets on the regression list, with PE toggle counts |
+| `make coverage` | line and branch coverage of the unit and top-level tests, and the cover points |
+| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test |
+| `make synth` | OpenROAD-flow synthesis and OpenSTA at the slow and fast corners |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python
 3 with NumPy, onnx and onnxruntime.
+
+## Measured results
+
+Every figure below was measured at AXI latency 40 with 20% random
+backpressure on every channel, by the make target named beside it.
+
+| Target | Limit | Measured | Target |
+|---|---|---|---|
+| Bit-exact output | every test | 45 of 45 cases bit-exact, and onnxruntime agrees with the model on the gesture network | `make targets` |
+| Per-layer cycles against the model | 3% | 95 of 97 layers within 3%, worst 8.6% (fully connected, 12,288 inputs) | `make targets` |
+| DMA stalls on conv layers | 5% | 5 of 89 layers within 5%; 8.6% of all conv cycles; large layers 1.7% to 5.7% | `make targets` |
+| PE register toggles, 50% zeros against dense | 60% | 59.2% | `make targets` |
+
+Synthesis at the slow corner (1.08 V, pre-placement, no wire load, `make
+synth SYNTH_TOP=<unit>`) was run unit by unit. See `doc/implementation.rst`
+for the table. The whole design was not synthesized within this run.
+
+## Known issues
+
+Each line is a missed target, a failing or missing check, or a weakness
+found by a probe or by reading the design.
+
+- DMA stalls miss the 5% target on small conv layers. The first input load
+  of a layer and a chained layer's wait for its predecessor's stores cannot
+  be hidden at latency 40; only cascading keeps such maps on chip.
+- Per-layer cycles miss the 3% target on the fully connected layer of
+  12,288 inputs (8.6%), whose weight stream the model does not yet follow,
+  and on very small 1 by 1 layers (up to 30% on a six-layer probe job that is
+  not in the suite).
+- The whole design has not been synthesized; the flat run did not finish
+  within the session, and `wf_pe_array` was not synthesized alone either.
+  Pre-placement unit timing fails in `wf_tenc` (-1.3 ns, a serializer load
+  enable with a fanout of about 8,000 that ABC buffered as a chain) and
+  holds at the macro data pins of `wf_spad` (-0.09 ns, left to hold repair).
+  The post-processor stall is still one net of about 5,300 loads.
+  Layout (`make pnr`) and gate-level simulation were not run.
+- Status records are written behind the next layer's store, so software may
+  see a record a layer late. The next layer is issued only once the status
+  write of the layer two before it has its response.
+- INT16 outputs drain at about two cycles per pixel at the top level.
+- `wf_pwr` has no unit testbench; bank sleep is checked only by the
+  scratchpad checker in the top-level cases.
+- The fence-table overflow path (a load behind more than 8 outstanding
+  stores) is checked only loosely by the command-processor unit testbench.
+- The testbench is two-state, so no check looks for X on the ports; the
+  radar model writes without backpressure; the write-once check allows a
+  rewrite after the block has read the word.
+- CI exceeds its aim of ten minutes for lint, test and elaboration.
