@@ -217,6 +217,19 @@ are accepted when their bank is free and return in order with
 ``wf_sram_sp``. A sleeping macro has its clock gated, its enable low and its
 inputs held.
 
+Power control
+-------------
+
+Each PE has its own ``wf_clk_gate``. Its gate is open while CTRL.PWR_EN is
+clear, and otherwise only while the PE has a product arriving, data in any
+pipeline stage, a window closing with products or a drain copy to make.
+Because masks are folded into the product valid at the lane stage, a gate
+never closes on the tail of the previous pass. The control pipeline, the
+drain registers and the drain flag run on the free clock. ``wf_pwr`` puts a
+bank macro to sleep when no slot of a running layer touches it, one cycle
+after the slot-use flags from the command processor fall, and wakes it one
+cycle after they rise.
+
 Error and abort drain
 ---------------------
 

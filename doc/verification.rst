@@ -628,3 +628,155 @@ Unit testbenches    88.1%    86.8%    505 line and 836 branch points, 3 excluded
 The missed points lie almost all in the post-processor files. The post
 unit testbench passes in its plain build but runs into its watchdog in the
 coverage build, so its hits are left out.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults drawn
+once by ``dv/mutants/draw.sh`` with ``shuf``, half in control logic and half
+in the datapath. Each row gives the file, line, old and new text and the
+unit test that must catch the fault. The table is committed before any run.
+A row leaves it only when its mutant does not build or its line is gone, and
+later draws only add rows.
+
+You run the table with ``make mutants BUILD=<dir> MUTANT_JOBS=<n>``. For each
+row ``dv/mutants/run.sh`` copies ``rtl``, ``dv`` and the ``Makefile`` to
+``<dir>/mutants/m<id>``, applies the fault to the copy and runs the row's
+test there (``make unit-NAME``, or a top-level case for a ``top:`` row). The
+repository tree is never changed. Before the rows, every named test is run
+once on an unchanged copy, and a test that fails there leaves its rows
+unjudged (``nobase``). Set ``MUTANT_BASELINE=0`` to skip this when ``make
+test`` has already passed. Mutant builds compile the Verilator C++ with
+``-O0`` (``MUTANT_OPT``) because compile time dominates every row.
+
+A row is judged from the logs of its test.
+
+============= ============================================================
+Verdict       Rule
+============= ============================================================
+killed        the log contains ``TEST FAILED`` (the cycle watchdog
+              included) or a Verilator ``%Error`` such as a failed checker
+              assertion
+survived      the test ends with ``TEST PASSED``
+equivalent    a survivor whose ``dv/mutants/eqy/m<id>.eqy`` proof passes
+waived        a survivor listed in ``dv/mutants/eqy/waivers.tsv``
+nobuild       Verilator or the C++ compiler reports an error
+timeout       the build and run exceed ``MUTANT_TIMEOUT`` (900 s)
+noverdict     the simulation ends without a verdict, for example a crash
+gone          the old text is no longer on the line
+============= ============================================================
+
+A build error, a time-out and a run without a verdict are never counted as
+kills. The closing line ``N passed, N failed`` counts killed, equivalent and
+waived rows as passed, and the target fails on any other verdict.
+
+Each ``.eqy`` file reads the real RTL from ``gold/`` and the mutant copy from
+``gate/``, and ``run.sh`` links both into the row's folder before it calls
+``eqy``. A passing proof is remembered in ``<dir>/mutants/proofs`` under a
+hash of the proof file and of both RTL trees, so an unchanged pair is not
+proved again. As a check of the setup, the same script run on the killed
+mutant 26 (``wf_opf_wgt``) fails as it should.
+
+Results
+~~~~~~~
+
+The table has 29 rows. Row 5 was removed because its mutant does not build.
+
+=== ===================== ===================================================
+ID  Line                  Reason for removal
+=== ===================== ===================================================
+5   ``wf_addtree.v:159``  ``L5 % 3`` is 0, so the mutated generate branch
+                          takes a zero-width part-select, which Verilator
+                          rejects
+=== ===================== ===================================================
+
+=== ================ ======= ============ ==========================================
+ID  Unit             Kind    Verdict      Catching test or reason
+=== ================ ======= ============ ==========================================
+1   wf_dma_wr        control waived       ``dma_wr_done_err`` is read only together
+                                          with ``dma_wr_done``, and every edge that
+                                          raises ``dma_wr_done`` also loads it, so
+                                          its reset value is never sampled
+2   wf_dma_wr_seq    control killed       tb_dma, checker ``a_wr_reserved``
+3   wf_cmd_seq       control killed       tb_cmd, unexpected store command
+4   wf_pe            control killed       tb_pe, checker ``a_acc_clear``
+6   wf_cmd           control survived     open, see below
+7   wf_cmd_fetch     control killed       tb_cmd, unexpected descriptor fetch
+8   wf_cmd_seq       control killed       tb_cmd, read command mismatch
+9   wf_cmd           control killed       tb_cmd, watchdog
+10  wf_cmd_fetch     control killed       tb_cmd, unexpected read command
+11  wf_cmd_fetch     control killed       tb_cmd, cascade job done missing
+12  wf_cmd           control killed       tb_cmd, abort during the clear of an
+                                          earlier abort (new)
+13  wf_cmd           control killed       tb_cmd, descriptor check code
+14  wf_tenc          control killed       tb_tenc, last-cycle flag
+15  wf_spad_act_bank control killed       tb_spad, watchdog
+16  wf_tenc          data    killed       tb_tenc, checker ``a_pairs``
+17  wf_opf_act       data    equivalent   ``m17.eqy``, the extra reset write is
+                                          out of range and ignored
+18  wf_tenc_ser      data    killed       tb_tenc, checker ``a_digit``
+19  wf_opf_act       data    equivalent   ``m19.eqy``, the wider zero extension is
+                                          truncated by the add
+20  wf_spad_act_bank data    killed       tb_spad, watchdog
+21  wf_tenc          data    waived       the added ``lane_max`` pass has a stride
+                                          of ``TENC_SPAN`` (8), so its inner loop
+                                          never runs
+22  wf_dma_wr_seq    data    killed       tb_dma, store data
+23  wf_cmd_fetch     data    killed       tb_cmd, descriptor fetch address
+24  wf_cmd_seq       data    equivalent   ``m24.eqy``, both arms give the same
+                                          row count when the operands are equal
+25  wf_cmd_seq       data    killed       tb_cmd, load fence
+26  wf_opf_wgt       data    killed       tb_opf, weight operands
+27  wf_addtree       data    killed       tb_pe, checker ``a_group_word``
+28  wf_cmd           data    killed       tb_cmd, abort during an error flush
+                                          (new)
+29  wf_tenc_ser      data    killed       tb_tenc, checker ``a_once``
+30  wf_tenc          data    survived     open, see below
+=== ================ ======= ============ ==========================================
+
+The two new tb_cmd cases pass on the real RTL and fail on their mutants. The
+error-flush case holds ``dma_idle`` low from the testbench so that the abort
+write lands while ``cmd_flush`` is high, and it fails if the write misses
+that window. The second case writes a second abort 0 to 11 cycles after a
+first one and checks, for every second abort that lands in the clear or
+report cycle, that it is reported on its own.
+
+Mutant 6 lets the sequencer keep the write channel after an accepted store,
+so a status record that becomes ready can wait behind the following stores.
+The specification does not order status records against stores, so no test
+was written and the row stays open.
+
+Mutant 30 adds a lane ``NPU_LANES`` to the loop that widens the pair counts,
+and that lane writes past the end of ``tenc_pairs_tree``, which Verilog
+ignores. It looks equivalent, but neither ``eqy`` nor a direct Yosys
+``equiv_simple`` run finished on ``wf_tenc`` within 15 minutes, and both
+waivers are already used (rows 1 and 21), so the row stays open.
+
+CI cost
+~~~~~~~
+
+The cost was measured with ``taskset -c 0,1 make mutants MUTANT_JOBS=2`` on
+two cores, with ``-O0`` builds, the baseline on and no stored proofs. That
+run had not finished when this section was written, so the total below is
+partly projected from the measured parts.
+
+============================= ==========================================
+Part                          Wall time on two cores
+============================= ==========================================
+Baseline of the six tests     301 s (measured)
+First 16 rows                 848 s (measured), 99 s per row on one core
+All 29 rows                   about 24 min (projected)
+Proofs 17, 19 and 24          about 10 min (projected from 8 to 9 min
+                              each for 17 and 19 on one core)
+Whole target                  about 40 min (projected)
+============================= ==========================================
+
+The target alone therefore does not fit the 30 minute CI budget, and the
+other stages would still have to run. Compiling with ``-O0`` instead of
+``-O1`` cut the ``tb_cmd`` build from 139 s to 45 s on two cores, which is
+the largest saving found. With ``MUTANT_BASELINE=0`` (after ``make test``)
+and proofs kept in ``MUTANT_PROOFS`` between runs, the projection falls to
+about 24 minutes. ``ccache`` is not installed on the build machine, so
+Verilator's ``OBJCACHE`` was not tried. It would let every row reuse the
+object files of the unchanged modules. For now you should run the target
+in a nightly job rather than on every push.

@@ -1,22 +1,76 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the tree and run its test
+# Mutant runner
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/mutants
 table=$root/dv/mutants/mutants.tsv
+waivers=$root/dv/mutants/eqy/waivers.tsv
+proofs=${MUTANT_PROOFS:-$build/proofs}
 jobs=${MUTANT_JOBS:-2}
-only=${1:-}
-mkdir -p "$build"
+timeout=${MUTANT_TIMEOUT:-900}
+opt=${MUTANT_OPT:--O0}
+baseline=${MUTANT_BASELINE:-1}
 
-run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$build/m$id
+# Copy the tree for one run. Mutant builds use $opt in place of the usual C++
+# optimization because compile time dominates and every run is short.
+make_copy() {
+  local dir=$1
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$dir/"
+  sed -i "s/-CFLAGS -O1 /-CFLAGS $opt /" "$dir/Makefile"
+}
 
-  # Apply the fault to the copy; the original line must still be there
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
+# Run one test in a copy and print its verdict
+run_test() {
+  local dir=$1 test=$2 log=$1/test.log status
+  local make_jobs=$(( $(nproc) / jobs ))
+  [ "$make_jobs" -ge 1 ] || make_jobs=1
+  case $test in
+    unit-*)
+      timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" > "$log" 2>&1
+      status=$?
+      judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
+      ;;
+    top:*)
+      local name=${test#top:}
+      timeout "$timeout" make -C "$dir" tb BUILD="$dir/build" JOBS="$make_jobs" > "$log" 2>&1
+      status=$?
+      if [ $status -eq 0 ]; then
+        timeout "$timeout" python3 "$dir/dv/run_tests.py" --sim "$dir/build/tb/sim" \
+          --build "$dir/build/cases" "$name" >> "$log" 2>&1
+        status=$?
+      fi
+      judge "$status" "$dir/build/tb/sim" "$dir/build/tb/build.log" "$log"
+      ;;
+    *) echo notest ;;
+  esac
+}
+
+# Judge a run from its logs. A time-out or a run that ends without a verdict
+# is no kill, and a build error only counts when Verilator or g++ reported it.
+judge() {
+  local status=$1 sim=$2 build_log=$3 run_log=$4
+  if [ ! -x "$sim" ]; then
+    if [ "$status" -eq 124 ]; then echo timeout
+    elif grep -q "%Error\|error:" "$build_log" 2>/dev/null; then echo nobuild
+    else echo broken
+    fi
+  elif [ "$status" -eq 124 ]; then echo timeout
+  elif grep -q "TEST FAILED\|%Error" "$run_log" 2>/dev/null; then echo killed
+  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$run_log" 2>/dev/null; then echo survived
+  else echo noverdict
+  fi
+}
+
+# Apply one row to its own copy and run its test
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$build/m$id verdict start=$SECONDS
+  make_copy "$dir"
+
+  # Replace the line only when it still holds the old text
+  if ! python3 -c '
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 text = open(path).read().split("\n")
@@ -25,52 +79,106 @@ if line > len(text) or text[line - 1].strip() != old.strip():
 indent = text[line - 1][: len(text[line - 1]) - len(text[line - 1].lstrip())]
 text[line - 1] = indent + new
 open(path, "w").write("\n".join(text))
-PY
-  then
-    echo "m$id	gone	$file:$line"
-    return
+' "$dir/$file" "$line" "$old" "$new"; then
+    verdict=gone
+  elif cmp -s "$root/$file" "$dir/$file"; then
+    verdict=gone
+  elif [ -f "$build/base/fail-$test" ]; then
+    verdict=nobase
+  else
+    verdict=$(run_test "$dir" "$test")
   fi
 
-  # Run the test that must catch it
-  local log=$dir/test.log verdict
-  case $test in
-    unit-*)
-      make -C "$dir" "$test" BUILD="$dir/build" > "$log" 2>&1
-      status=$?
-      if grep -q "TEST PASSED" "$dir/build/$test/run.log" 2>/dev/null && [ $status -eq 0 ]; then
-        verdict=survived
-      elif [ -x "$dir/build/$test/sim" ]; then
-        verdict=killed
-      else
-        verdict=nobuild
-      fi
-      ;;
-    top:*)
-      local name=${test#top:}
-      if make -C "$dir" tb BUILD="$dir/build" > "$log" 2>&1; then
-        python3 "$dir/dv/run_tests.py" --sim "$dir/build/tb/sim" --build "$dir/build/cases" "$name" \
-          >> "$log" 2>&1
-        if [ $? -eq 0 ]; then verdict=survived; else verdict=killed; fi
-      else
-        verdict=nobuild
-      fi
-      ;;
-    *) verdict=notest ;;
-  esac
-  echo "m$id	$verdict	$file:$line	$test"
+  # Mark proved or waived survivors
+  if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/eqy/m$id.eqy" ]; then
+    verdict=$(prove "$dir" "$id")
+  elif [ "$verdict" = survived ] && [ -f "$waivers" ] \
+       && cut -f1 "$waivers" | grep -qx "$id"; then
+    verdict=survived-waived
+  fi
+  printf 'm%s\t%s\t%s:%s\t%s\t%ss\n' "$id" "$verdict" "$file" "$line" "$test" $((SECONDS - start))
 }
-export -f run_one
-export build root
 
-# Run the table, several mutants at a time
+# Prove a survivor equivalent with eqy. The .eqy file reads the real RTL from
+# gold/ and the mutant copy from gate/.
+prove() {
+  local dir=$1 id=$2
+  local work=$dir/eqy
+  local key
+
+  # Reuse an earlier pass of the same proof on the same sources
+  key=$(cat "$root/dv/mutants/eqy/m$id.eqy" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v \
+    | sha256sum | cut -c1-16)
+  if [ -f "$proofs/m$id-$key" ]; then
+    echo survived-equivalent
+    return
+  fi
+  rm -rf "$work"
+  mkdir -p "$work"
+  ln -s "$root/rtl" "$work/gold"
+  ln -s "$dir/rtl" "$work/gate"
+  if (cd "$work" && timeout "$timeout" eqy -j "$(( $(nproc) / jobs > 0 ? $(nproc) / jobs : 1 ))" \
+      -d run "$root/dv/mutants/eqy/m$id.eqy") > "$work/eqy.log" 2>&1 \
+     && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+    touch "$proofs/m$id-$key"
+    echo survived-equivalent
+  else
+    echo survived-unproved
+  fi
+}
+
+# Run the real tree against one test
+run_base() {
+  local test=$1
+  local dir=$build/base/$test verdict
+  make_copy "$dir"
+  verdict=$(run_test "$dir" "$test")
+  if [ "$verdict" = survived ]; then
+    echo "baseline $test: PASS"
+  else
+    echo "baseline $test: FAIL ($verdict), its rows are not judged"
+    touch "$build/base/fail-$test"
+  fi
+}
+
+if [ "${1:-}" = --row ]; then
+  shift
+  run_row "$@"
+  exit 0
+fi
+if [ "${1:-}" = --base ]; then
+  run_base "$2"
+  exit 0
+fi
+
+only=${1:-}
+start=$SECONDS
+mkdir -p "$build" "$proofs"
+rm -rf "$build/base"
+mkdir -p "$build/base"
+echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt, time-out ${timeout}s"
+
+# Check that every test passes on the real tree first
+if [ "$baseline" = 1 ]; then
+  tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only) { print $7 }' \
+    | sort -u | xargs -P "$jobs" -I{} bash "$0" --base {}
+fi
+
+# Run the rows, several at a time
 tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only)' \
   | while IFS=$'\t' read -r id file line kind old new test; do
       printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
     done \
-  | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$build/results.tsv"
+  | xargs -0 -n 6 -P "$jobs" bash "$0" --row | tee "$build/results.log"
+sort -V "$build/results.log" > "$build/results.tsv"
 
+# Count kills and accepted survivors as passes
+rows=$(grep -c . "$build/results.tsv")
 killed=$(grep -c "	killed	" "$build/results.tsv")
+accepted=$(grep -c "	survived-equivalent	\|	survived-waived	" "$build/results.tsv")
 survived=$(grep -c "	survived	" "$build/results.tsv")
-other=$(grep -vc "	killed	\|	survived	" "$build/results.tsv")
-echo "mutants: $killed killed, $survived survived, $other not run"
-echo "$killed passed, $((survived + other)) failed"
+other=$((rows - killed - accepted - survived))
+echo "mutants: $killed killed, $accepted equivalent or waived, $survived survived," \
+  "$other not judged, $((SECONDS - start))s"
+echo "$((killed + accepted)) passed, $((survived + other)) failed"
+[ "$rows" -gt 0 ] && [ $((survived + other)) -eq 0 ]

@@ -217,6 +217,7 @@ module tb_cmd;
   int ready_pct = 70;
   int delay_max = 6;
   bit slow_drain = 1'b0;
+  bit dma_hold_busy = 1'b0;
   logic [31:0] wr_err_addr = 32'hFFFF_FFF0;
   logic [31:0] rd_err_addr = 32'hFFFF_FFF0;
 
@@ -828,6 +829,15 @@ module tb_cmd;
     end
   end
 
+  // Abort pulses that land in the flush
+  bit flush_abort_seen = 1'b0;
+  always @(posedge clk) if (regs_abort && cmd_flush && !cmd_clear) flush_abort_seen <= 1'b1;
+
+  // Abort pulses that land in a clear or report cycle
+  bit late_abort_seen = 1'b0;
+  always @(posedge clk)
+    if (regs_abort && (cmd_clear || cmd_ev_error || cmd_ev_abort_done)) late_abort_seen <= 1'b1;
+
   // Slot use counters follow the releases
   int mon_use[4];
 
@@ -975,7 +985,7 @@ module tb_cmd;
 
   always @(posedge clk) begin
     if (cmd_clear) stores_done_model = 0;
-    dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy;
+    dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy && !dma_hold_busy;
   end
 
   // Compute and post-processor model
@@ -1773,6 +1783,64 @@ module tb_cmd;
     exp_cmp.delete();
     exp_wr.delete();
     ref_reset();
+
+    // Abort written while an error drain flushes
+    $display("[%0d] abort during an error flush", cycle);
+    d = base_conv();
+    d.in_h = 64;
+    d.out_addr = 32'h000D_0000;
+    layers.delete();
+    layers.push_back(d);
+    begin
+      automatic int aborts = ev_abort;
+      flush_abort_seen = 1'b0;
+
+      // Fail the weight read and keep the DMA busy so the flush outlasts the APB write
+      rd_err_addr = d.wgt_addr;
+      push_job(layers, job);
+      while (!cmd_draining) @(posedge clk);
+      dma_hold_busy = 1'b1;
+      while (!cmd_flush) @(posedge clk);
+      apb_write(REG_CTRL, 32'h0000_0103);
+      repeat (8) @(posedge clk);
+      dma_hold_busy = 1'b0;
+      if (!flush_abort_seen) fail("abort write missed the error flush");
+      wait_quiet("abort during an error flush");
+      rd_err_addr = 32'hFFFF_FFF0;
+      if (ev_abort != aborts + 1) fail("abort during an error flush not reported as abort done");
+      apb_write(REG_IRQ_STATUS, 32'hF);
+    end
+    exp_rd.delete();
+    exp_cmp.delete();
+    exp_wr.delete();
+    exp_desc_addr.delete();
+    exp_desc_tag.delete();
+    ref_reset();
+
+    // Second abort written as the first one clears or reports
+    $display("[%0d] abort during the clear of an earlier abort", cycle);
+    begin
+      automatic int hits = 0;
+      for (int offset = 0; offset < 12; offset++) begin
+        automatic int aborts = ev_abort;
+        late_abort_seen = 1'b0;
+        apb_write(REG_CTRL, 32'h0000_0103);
+        repeat (offset) @(posedge clk);
+        apb_write(REG_CTRL, 32'h0000_0103);
+        wait_quiet("second abort");
+
+        // An abort that lands after the flush must get its own report
+        if (late_abort_seen) begin
+          hits++;
+          if (ev_abort != aborts + 2)
+            fail($sformatf("abort %0d cycles after another, in its clear or report, was lost",
+                           offset));
+        end
+        apb_write(REG_IRQ_STATUS, 32'hF);
+      end
+      $display("[%0d]   %0d of 12 second aborts landed in a clear or report cycle", cycle, hits);
+      if (hits == 0) fail("no second abort landed in a clear or report cycle");
+    end
 
     // Read error on the second layer's weights while the first layer still runs
     $display("[%0d] read error on the next layer's weights", cycle);
