@@ -121,7 +121,7 @@ COVERAGE_MIN := 90
 coverage-tb:
 	@mkdir -p $(COVERAGE)/tb
 	@echo "coverage: building the top-level testbench"
-	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_top -Mdir $(COVERAGE)/tb \
+	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_top -Mdir $(COVERAGE)/tb dv/coverage/coverage.vlt \
 	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(COVERAGE)/tb/build.log 2>&1 \
 	  || (tail -30 $(COVERAGE)/tb/build.log; exit 1)
 

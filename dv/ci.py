@@ -11,7 +11,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("BUILD", os.path.join(ROOT, "build"))
 
-TOOLS = ["verilator", "slang", "yosys", "make"]
+TOOLS = ["verilator", "slang", "yosys", "sby", "yices-smt2", "make"]
 MODULES = ["numpy", "onnx", "onnxruntime"]
 
 

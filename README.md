@@ -130,4 +130,13 @@ found by a probe or by reading the design.
 - The testbench is two-state, so no check looks for X on the ports; the
   radar model writes without backpressure; the write-once check allows a
   rewrite after the block has read the word.
-- CI exceeds its aim of ten minutes for lint, test and elaboration.
+- Mutants (`make mutants`): of the 29 rows, 22 are killed (2 by tests added
+  for them), 3 are proved equivalent with eqy and 2 are waived. Two survive:
+  row 6 (the write channel's priority of status records over stores, which
+  the specification does not define, so no test can see it) and row 30 (an
+  out-of-range loop index in `wf_tenc` that is very likely equivalent, but
+  eqy did not finish on that unit). The mutant run is not part of CI: it
+  takes about 40 minutes on 2 cores and fails on the two open rows.
+- CI (`make ci`) runs lint, elaboration, the unit and top-level tests, the
+  model self-test and the proofs. It took about 10 minutes on 8 cores, so it
+  exceeds its aim of ten minutes on a 2-core machine.
