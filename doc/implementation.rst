@@ -130,10 +130,12 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The flat synthesis of ``wf_npu_top`` did not finish within an hour on a
-shared 8-core machine, so its figures are not yet available. The units were
-synthesized one by one instead. ``wf_pe_array``, the largest unit, was still
-in ABC mapping after 45 minutes and is missing from the table below.
+The flat synthesis of ``wf_npu_top`` was stopped in ABC mapping after about
+1 hour 50 minutes on a shared 8-core machine, so its figures are not
+available. The units were synthesized one by one instead. ``wf_pe_array``,
+the largest unit, was stopped in ABC mapping after about 1 hour 45 minutes
+and is missing from the table below. The table was measured on the RTL of
+08:09 UTC, before the post-processor's selects were duplicated.
 
 Units
 ~~~~~
@@ -161,9 +163,12 @@ The 20 SRAM macros of ``wf_spad`` occupy 3,002,048 um2.
 Known violations
 ~~~~~~~~~~~~~~~~
 
-The setup failures of ``wf_post`` as synthesized come from flop outputs
-with up to 1,540 loads (``u_seq.seq_row``, ``u_seq.seq_col``,
-``u_pass_fifo.fifo_rd_ptr``). With those nets buffered the unit passes, and
+The setup failures of ``wf_post`` as synthesized came from flop outputs
+with up to 1,540 loads (``u_seq.seq_row``, ``u_seq.seq_col`` and the pass
+FIFO read pointer). These selects now have one copy per byte of every lane
+and the pass queue is split into 32-bit slices, which brings those nets
+below about 80 loads in a generic synthesis. The pipeline stall is still one
+net of about 5,300 loads. With every large net buffered the unit passes, and
 its tightest stage is the partial product of the requantizer from stage 5
 to stage 6 in ``wf_post_rq`` (``rq_part_high_s6``, 32 logic cells, 0.6 ns of
 slack before wiring).

@@ -137,6 +137,14 @@ found by a probe or by reading the design.
   out-of-range loop index in `wf_tenc` that is very likely equivalent, but
   eqy did not finish on that unit). The mutant run is not part of CI: it
   takes about 40 minutes on 2 cores and fails on the two open rows.
+- Coverage (`make coverage`) was measured on the unit testbenches only:
+  88.1% of line points and 86.8% of branch points, below the 90% target,
+  without the post-processor, whose unit testbench runs into its watchdog in
+  the coverage build (cycle counts differ from the plain build from about
+  cycle 300, which points to a race in that testbench). The top-level
+  coverage build did not finish compiling within the session, so the cover
+  points of the test plan were not measured. Coverage is not part of CI.
 - CI (`make ci`) runs lint, elaboration, the unit and top-level tests, the
-  model self-test and the proofs. It took about 10 minutes on 8 cores, so it
-  exceeds its aim of ten minutes on a 2-core machine.
+  model self-test and the proofs. It took 7 minutes 44 seconds on 8 cores
+  from a fresh clone (18.6 minutes of CPU time), so it exceeds its aim of ten
+  minutes on a 2-core machine.
