@@ -66,7 +66,8 @@ register header is in `sw/wf_npu_regs.h`.
 ## Running
 
 The test command is `make ci`. It runs lint, elaboration, the unit
-testbenches and the top-level case list, and ends with a line
+testbenches, the top-level case list, the model self-test and the proofs,
+and ends with a line
 `N passed, N failed`. `.ci/run` installs the Python packages and calls it.
 
 | Target | What it does |
@@ -78,7 +79,7 @@ testbenches and the top-level case list, and ends with a line
 | `make formal` | SymbiYosys proofs of the FIFO, slot tokens, job queue and term serializer |
 | `make targets` | the customer's four targets on the regression list, with PE toggle counts |
 | `make coverage` | line and branch coverage of the unit and top-level tests, and the cover points |
-| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 29 mutants of `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | OpenROAD-flow synthesis and OpenSTA at the slow and fast corners |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python
@@ -98,7 +99,7 @@ backpressure on every channel, by the make target named beside it.
 
 Synthesis at the slow corner (1.08 V, pre-placement, no wire load, `make
 synth SYNTH_TOP=<unit>`) was run unit by unit. See `doc/implementation.rst`
-for the table. The whole design was not synthesized within this run.
+for the table. The whole design has not been synthesized.
 
 ## Known issues
 
@@ -112,8 +113,8 @@ found by a probe or by reading the design.
   12,288 inputs (8.6%), whose weight stream the model does not yet follow,
   and on very small 1 by 1 layers (up to 30% on a six-layer probe job that is
   not in the suite).
-- The whole design has not been synthesized; the flat run did not finish
-  within the session, and `wf_pe_array` was not synthesized alone either.
+- The whole design has not been synthesized. The flat run was stopped in
+  ABC mapping after about two hours, and so was `wf_pe_array` alone.
   Pre-placement unit timing fails in `wf_tenc` (-1.3 ns, a serializer load
   enable with a fanout of about 8,000 that ABC buffered as a chain) and
   holds at the macro data pins of `wf_spad` (-0.09 ns, left to hold repair).
@@ -142,7 +143,7 @@ found by a probe or by reading the design.
   without the post-processor, whose unit testbench runs into its watchdog in
   the coverage build (cycle counts differ from the plain build from about
   cycle 300, which points to a race in that testbench). The top-level
-  coverage build did not finish compiling within the session, so the cover
+  coverage build was stopped while still compiling, so the cover
   points of the test plan were not measured. Coverage is not part of CI.
 - CI (`make ci`) runs lint, elaboration, the unit and top-level tests, the
   model self-test and the proofs. It took 7 minutes 44 seconds on 8 cores
