@@ -1167,6 +1167,27 @@ module tb_cmd;
     return d;
   endfunction
 
+  // Build a 1x1 layer that reads the output of layer d
+  function automatic desc_t pointwise_after(desc_t d);
+    desc_t e;
+    e = base_conv();
+    e.kh = 1;
+    e.kw = 1;
+    e.pad_t = 0;
+    e.pad_b = 0;
+    e.pad_l = 0;
+    e.pad_r = 0;
+    e.in_c = 16;
+    e.out_c = 8;
+    e.tile_rows = 8;
+    e.in_dbl = 0;
+    e.out_dbl = 0;
+    e.in_addr = d.out_addr;
+    e.in_pitch = 16;
+    e.out_pix = 1;
+    return e;
+  endfunction
+
   logic [31:0] job_base = 32'h0010_0000;
 
   // Push a job and return its record
@@ -1373,26 +1394,12 @@ module tb_cmd;
     // Two-tile conv with double buffering, then a pooled 1x1 layer on its output
     $display("[%0d] two-tile double-buffered conv and pooled 1x1 layer", cycle);
     d = base_conv();
-    e = base_conv();
-    e.kh = 1;
-    e.kw = 1;
-    e.pad_t = 0;
-    e.pad_b = 0;
-    e.pad_l = 0;
-    e.pad_r = 0;
-    e.in_c = 16;
-    e.out_c = 8;
+    e = pointwise_after(d);
     e.pool = 1;
-    e.tile_rows = 8;
-    e.in_dbl = 0;
-    e.out_dbl = 0;
     e.in_a = 0;
     e.out_a = 1;
-    e.in_addr = d.out_addr;
-    e.in_pitch = 16;
     e.out_addr = 32'h0004_0000;
     e.out_pitch = 4;
-    e.out_pix = 1;
     e.wgt_addr = 32'h0002_8000;
     run_pair(d, e, "conv pair");
 
@@ -1531,25 +1538,11 @@ module tb_cmd;
     end
     ref_reset();
     d = base_conv();
-    e = base_conv();
-    e.kh = 1;
-    e.kw = 1;
-    e.pad_t = 0;
-    e.pad_b = 0;
-    e.pad_l = 0;
-    e.pad_r = 0;
-    e.in_c = 16;
-    e.out_c = 8;
-    e.tile_rows = 8;
-    e.in_dbl = 0;
-    e.out_dbl = 0;
+    e = pointwise_after(d);
     e.in_a = 3;
     e.out_a = 0;
-    e.in_addr = d.out_addr;
-    e.in_pitch = 16;
     e.out_addr = 32'h000B_0000;
     e.out_pitch = 8;
-    e.out_pix = 1;
     run_pair(d, e, "fresh job after abort");
 
     // Descriptor check codes
@@ -1845,26 +1838,12 @@ module tb_cmd;
     // Read error on the second layer's weights while the first layer still runs
     $display("[%0d] read error on the next layer's weights", cycle);
     d = base_conv();
-    e = base_conv();
-    e.kh = 1;
-    e.kw = 1;
-    e.pad_t = 0;
-    e.pad_b = 0;
-    e.pad_l = 0;
-    e.pad_r = 0;
-    e.in_c = 16;
-    e.out_c = 8;
-    e.tile_rows = 8;
-    e.in_dbl = 0;
-    e.out_dbl = 0;
+    e = pointwise_after(d);
     e.in_a = 3;
     e.out_a = 0;
-    e.in_addr = d.out_addr;
-    e.in_pitch = 16;
     e.wgt_addr = 32'h0002_8000;
     e.out_addr = 32'h000B_0000;
     e.out_pitch = 8;
-    e.out_pix = 1;
     layers.delete();
     layers.push_back(d);
     layers.push_back(e);
