@@ -171,12 +171,28 @@ module tb_post;
     build_drain = drain;
   endfunction
 
-  function automatic [NPU_DRAIN_W-1:0] garbage_drain();
-    reg [NPU_DRAIN_W-1:0] drain;
-    integer index;
-    for (index = 0; index < CHANNELS * PIXELS; index = index + 1) drain[index*32+:32] = $urandom;
-    garbage_drain = drain;
+  // Step one random stream
+  // Every decision draws from its own xorshift state rather than the shared
+  // $urandom generator, because the simulator may reorder independent
+  // statements of one process and change the order of shared draws.
+  function automatic [31:0] next_random(input [31:0] state);
+    reg [31:0] value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    next_random = value ^ (value << 5);
   endfunction
+
+  function automatic [31:0] stream_seed(input integer seed, input integer stream);
+    stream_seed = next_random(next_random((seed * 32'h9e3779b9) ^ (stream * 32'h85ebca6b) | 32'h1));
+  endfunction
+
+  task automatic garbage_drain(inout [31:0] state, output [NPU_DRAIN_W-1:0] drain);
+    integer index;
+    for (index = 0; index < CHANNELS * PIXELS; index = index + 1) begin
+      state = next_random(state);
+      drain[index*32+:32] = state;
+    end
+  endtask
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
@@ -216,6 +232,14 @@ module tb_post;
   integer relu_passes;
   integer partial_passes;
   integer stall_cycles;
+  reg [31:0] rng_record;
+  reg [31:0] rng_drain;
+  reg [31:0] rng_garbage;
+  reg [31:0] rng_release;
+  reg [31:0] rng_phase;
+  reg [31:0] rng_ready[0:BANKS-1];
+  reg [31:0] rng_done[0:BANKS-1];
+  reg [NPU_DRAIN_W-1:0] garbage;
   reg [SPAD_TICKET_W-1:0] tok_use[0:SLOTS-1];
   reg tok_full[0:SLOTS-1];
 
@@ -323,11 +347,12 @@ module tb_post;
       if (cycle > WATCHDOG) fail("watchdog expired");
 
       // Offer pass records
+      rng_record = next_random(rng_record);
       if (opf_pass_valid && post_pass_ready) begin
         opf_pass_valid <= 1'b0;
         rec_sent = rec_sent + 1;
       end
-      if ((!opf_pass_valid || post_pass_ready) && rec_sent < rec_limit && ($urandom % 4 != 0)) begin
+      if ((!opf_pass_valid || post_pass_ready) && rec_sent < rec_limit && (rng_record % 4 != 0)) begin
         opf_pass       <= build_record(rec_sent);
         opf_pass_valid <= 1'b1;
       end
@@ -335,18 +360,20 @@ module tb_post;
       // Present drains
       // Data is scrambled once acknowledged, so a late read shows up as a
       // wrong word.
+      rng_drain = next_random(rng_drain);
       if (post_drain_ack) begin
         if (!arr_drain_valid) fail("drain acknowledged while not valid");
         acks = acks + 1;
         if (acks % 100 == 0)
           $display("[%0d] %0d passes acknowledged, %0d words checked", cycle, acks, written_total);
-        drain_wait = $urandom % 4;
+        drain_wait = rng_drain % 4;
         if (drain_wait == 0 && drain_next < drain_limit) begin
           arr_drain_data <= build_drain(drain_next);
           drain_next = drain_next + 1;
         end else begin
+          garbage_drain(rng_garbage, garbage);
           arr_drain_valid <= 1'b0;
-          arr_drain_data  <= garbage_drain();
+          arr_drain_data  <= garbage;
         end
       end else if (!arr_drain_valid && drain_next < drain_limit) begin
         if (drain_wait > 0) drain_wait = drain_wait - 1;
@@ -358,6 +385,7 @@ module tb_post;
       end
 
       // Check completion pulses
+      rng_release = next_random(rng_release);
       if (post_act_fill != 0) begin
         pass = next_marked(fill_next, F_FILL);
         if (pass < 0) fail("fill pulse with no fill pass left");
@@ -368,7 +396,7 @@ module tb_post;
           fail($sformatf("fill for pass %0d before its writes", pass));
         check_done_through(pass, "fill");
         tok_full[slot] <= 1'b1;
-        release_timer[slot] = 5 + $urandom % 40;
+        release_timer[slot] = 5 + rng_release % 40;
         fill_next = pass + 1;
         fills = fills + 1;
       end
@@ -398,6 +426,8 @@ module tb_post;
 
       // Accept and retire writes
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        rng_ready[bank] = next_random(rng_ready[bank]);
+        rng_done[bank]  = next_random(rng_done[bank]);
         if (spad_post_wr_done[bank]) bank_done[bank] = bank_done[bank] + 1;
         if (post_wr_valid[bank] && spad_post_wr_ready[bank]) begin
           check_write(bank, post_wr_addr[bank*SPAD_ACT_AW+:SPAD_ACT_AW],
@@ -405,13 +435,13 @@ module tb_post;
           bank_pending[bank] = bank_pending[bank] + 1;
         end
         if (post_wr_valid[bank] && !spad_post_wr_ready[bank]) stall_cycles = stall_cycles + 1;
-        if (bank_pending[bank] > 0 && ($urandom % 100 < done_percent)) begin
+        if (bank_pending[bank] > 0 && (rng_done[bank] % 100 < done_percent)) begin
           spad_post_wr_done[bank] <= 1'b1;
           bank_pending[bank] = bank_pending[bank] - 1;
         end else begin
           spad_post_wr_done[bank] <= 1'b0;
         end
-        spad_post_wr_ready[bank] <= (($urandom % 100) < ready_percent) && (bank_pending[bank] < SPAD_WQ_DEPTH);
+        spad_post_wr_ready[bank] <= ((rng_ready[bank] % 100) < ready_percent) && (bank_pending[bank] < SPAD_WQ_DEPTH);
       end
 
       // Check the idle flag
@@ -434,6 +464,8 @@ module tb_post;
   integer duration;
   integer expected_words;
   integer acks_before;
+  integer fills_expected;
+  integer layers_expected;
   string  generator;
 
   initial begin
@@ -477,6 +509,15 @@ module tb_post;
     if (!$value$plusargs("post_gen=%s", generator)) generator = "$OLDPWD/dv/unit/post/gen_post.py";
     $display("[0] generating vectors with %s", generator);
     if (!$value$plusargs("post_seed=%d", vector_seed)) vector_seed = 1;
+    rng_record  = stream_seed(vector_seed, 0);
+    rng_drain   = stream_seed(vector_seed, 1);
+    rng_garbage = stream_seed(vector_seed, 2);
+    rng_release = stream_seed(vector_seed, 3);
+    rng_phase   = stream_seed(vector_seed, 4);
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+      rng_ready[bank_index] = stream_seed(vector_seed, 8 + bank_index);
+      rng_done[bank_index]  = stream_seed(vector_seed, 16 + bank_index);
+    end
     status = $system($sformatf("python3 %s --seed %0d .", generator, vector_seed));
     if (status != 0) fail("vector generator failed");
     count_mem[0] = 0;
@@ -504,27 +545,29 @@ module tb_post;
     $display("[0] %0d passes, %0d numeric triples, %0d partial, %0d with ReLU", main_passes,
              numeric_triples, partial_passes, relu_passes);
 
-    repeat (5) @(posedge clk);
+    // Drive and sample on the falling edge
+    // The bench model runs on the rising edge, so this sequence changes its
+    // controls and reads its counters only between edges.
+    repeat (5) @(negedge clk);
     rst_n <= 1'b1;
-    rec_limit   = main_passes;
-    drain_limit = main_passes;
+    rec_limit <= main_passes;
+    drain_limit <= main_passes;
 
     // Hold the first pass on its claim
     $display("[%0d] claim wait on slot 3", cycle);
-    wait (cycle == CLAIM_RELEASE_CYCLE - 1);
+    while (cycle < CLAIM_RELEASE_CYCLE - 1) @(negedge clk);
     if (written_total != 0 || acks != 0) fail("pass started before its slot claim");
     if (wait_cycles == 0) fail("slot wait never reported");
 
     // Hold the R1 pass on a full slot
     $display("[%0d] full wait on slot 0", cycle);
-    wait (cycle == FULL_RELEASE_CYCLE - 1);
+    while (cycle < FULL_RELEASE_CYCLE - 1) @(negedge clk);
     if (pass_written[1] != 0 || acks != 1) fail("R1 pass started while its slot was full");
     if (!post_stat_wait_slot) fail("slot wait not reported for a full slot");
 
     // Check one pixel per cycle
     // Passes before the flush see no backpressure.
-    wait (acks >= FLUSH_PASS);
-    @(posedge clk);
+    while (acks < FLUSH_PASS) @(negedge clk);
     for (pass_index = 2; pass_index < FLUSH_PASS - 2; pass_index = pass_index + 1) begin
       if (field(pass_index, F_POOL) == 0 && whole_pass(pass_index)) begin
         duration = last_write[pass_index] - first_write[pass_index] + 1;
@@ -537,10 +580,10 @@ module tb_post;
     // Hold back new passes with a flush
     $display("[%0d] flush for %0d cycles", cycle, FLUSH_CYCLES);
     cmd_flush <= 1'b1;
-    repeat (FLUSH_GRACE) @(posedge clk);
+    repeat (FLUSH_GRACE) @(negedge clk);
     acks_before = acks;
     repeat (FLUSH_CYCLES - FLUSH_GRACE) begin
-      @(posedge clk);
+      @(negedge clk);
       if (acks != acks_before) fail("pass started during flush");
     end
     if (!post_idle) fail("not idle after flush");
@@ -548,14 +591,18 @@ module tb_post;
 
     // Add backpressure and slow queues
     $display("[%0d] backpressure phases", cycle);
-    done_percent = 50;
+    done_percent <= 50;
     while (acks < main_passes) begin
-      ready_percent = ($urandom % 3 == 0) ? 100 : 30 + $urandom % 60;
-      repeat (500) @(posedge clk);
+      rng_phase = next_random(rng_phase);
+      if (rng_phase % 3 == 0) ready_percent <= 100;
+      else ready_percent <= 30 + (rng_phase >> 8) % 60;
+      repeat (500) @(negedge clk);
     end
-    ready_percent = 100;
-    wait (post_idle && fills == next_count(F_FILL) && layer_dones == next_count(F_LAYER_LAST));
-    repeat (20) @(posedge clk);
+    ready_percent <= 100;
+    fills_expected  = next_count(F_FILL);
+    layers_expected = next_count(F_LAYER_LAST);
+    while (!post_idle || fills != fills_expected || layer_dones != layers_expected) @(negedge clk);
+    repeat (20) @(negedge clk);
     for (pass_index = 0; pass_index < main_passes; pass_index = pass_index + 1) begin
       expected_words = exp_count(pass_index);
       if (pass_written[pass_index] != expected_words)
@@ -570,18 +617,19 @@ module tb_post;
 
     // Drop queued records with a clear
     $display("[%0d] clear with %0d records queued", cycle, extra_passes);
-    cmd_flush <= 1'b1;
-    rec_limit   = main_passes + extra_passes;
-    drain_limit = main_passes + 1;
-    wait (rec_sent == rec_limit);
-    repeat (30) @(posedge clk);
+    cmd_flush   <= 1'b1;
+    rec_limit   <= main_passes + extra_passes;
+    drain_limit <= main_passes + 1;
+    @(negedge clk);
+    while (rec_sent != rec_limit) @(negedge clk);
+    repeat (30) @(negedge clk);
     if (acks != main_passes) fail("pass started during flush");
     if (!post_idle) fail("not idle with records queued under flush");
     cmd_clear <= 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     cmd_clear <= 1'b0;
     cmd_flush <= 1'b0;
-    repeat (100) @(posedge clk);
+    repeat (100) @(negedge clk);
     if (acks != main_passes || post_wr_valid != 0) fail("record survived clear");
     if (!post_idle || !post_pass_ready) fail("not idle and ready after clear");
 
