@@ -202,6 +202,13 @@ The post-processor takes pass records in order, matches each with the next
 drain, processes the valid pixels at one pixel of 8 channels per cycle, and
 writes output words through the per-bank post queues of the scratchpad.
 
+A full bank queue holds the pixel in the write stage. The stall is taken
+from a register and reaches the pipeline one cycle later. The pixel that
+arrives in that cycle is caught in a one-pixel skid buffer. The requantization
+lanes and the address pipeline have no enables and run on clocks gated by the
+registered stall. When the write stage frees, it takes the caught pixel first,
+so the order of writes is kept.
+
 Scratchpad
 ----------
 

@@ -235,13 +235,24 @@ module wf_post (
         assign lane_acc[OFFSET+:BYTE_W] = lane_drain[pixel_index*NPU_ACC_W+OFFSET+:BYTE_W];
       end
 
+      // Stop the lane clock on a stall
+      // The lane has no enables of its own, so the registered stall reaches
+      // its flops only through this gate.
+      wire lane_clk;
+
+      wf_clk_gate u_lane_gate (
+          .clk    (clk),
+          .en     (post_advance),
+          .test_en(1'b0),
+          .gclk   (lane_clk)
+      );
+
       wf_post_rq u_rq (
-          .clk       (clk),
-          .rq_advance(post_advance),
-          .rq_acc    (lane_acc),
-          .rq_bias   (lane_param[0+:NPU_ACC_W]),
-          .rq_scale  (lane_param[SCALE_LSB+:NPU_ACC_W]),
-          .rq_value  (lane_value[lane*VALUE_W+:VALUE_W])
+          .clk     (lane_clk),
+          .rq_acc  (lane_acc),
+          .rq_bias (lane_param[0+:NPU_ACC_W]),
+          .rq_scale(lane_param[SCALE_LSB+:NPU_ACC_W]),
+          .rq_value(lane_value[lane*VALUE_W+:VALUE_W])
       );
     end
   endgenerate
@@ -295,24 +306,32 @@ module wf_post (
   wire [AW-1:0] loc_word1_s4;
   wire [LOC_W-1:0] loc_s13;
 
+  wire addr_clk;
+
+  wf_clk_gate u_addr_gate (
+      .clk    (clk),
+      .en     (post_advance),
+      .test_en(1'b0),
+      .gclk   (addr_clk)
+  );
+
   wf_post_addr u_addr (
-      .clk         (clk),
-      .addr_advance(post_advance),
-      .addr_out16  (head_out16),
-      .addr_pool   (head_pool),
-      .addr_out_s2 (head_out_s2),
-      .addr_slot   (head_slot),
-      .addr_y      (head_y),
-      .addr_row0   (head_row0),
-      .addr_x0     (head_x0),
-      .addr_f0     (head_f0),
-      .addr_ng     (head_ng),
-      .addr_rw     (head_rw),
-      .addr_col    (seq_col),
-      .addr_row    (seq_row),
-      .addr_bank   (loc_bank_s4),
-      .addr_word0  (loc_word0_s4),
-      .addr_word1  (loc_word1_s4)
+      .clk        (addr_clk),
+      .addr_out16 (head_out16),
+      .addr_pool  (head_pool),
+      .addr_out_s2(head_out_s2),
+      .addr_slot  (head_slot),
+      .addr_y     (head_y),
+      .addr_row0  (head_row0),
+      .addr_x0    (head_x0),
+      .addr_f0    (head_f0),
+      .addr_ng    (head_ng),
+      .addr_rw    (head_rw),
+      .addr_col   (seq_col),
+      .addr_row   (seq_row),
+      .addr_bank  (loc_bank_s4),
+      .addr_word0 (loc_word0_s4),
+      .addr_word1 (loc_word1_s4)
   );
 
   wf_post_pipe #(

@@ -2,7 +2,6 @@
 
 module wf_post_addr (
     clk,
-    addr_advance,
     addr_out16,
     addr_pool,
     addr_out_s2,
@@ -35,7 +34,6 @@ module wf_post_addr (
   localparam integer SLOT_SHIFT_LOW = 6;
 
   input wire clk;
-  input wire addr_advance;
   input wire addr_out16;
   input wire addr_pool;
   input wire addr_out_s2;
@@ -71,15 +69,13 @@ module wf_post_addr (
   reg [PASS_OUT_RW_W-1:0] addr_rw_s1;
 
   always @(posedge clk) begin
-    if (addr_advance) begin
-      addr_row_s1   <= local_row[LOCAL_W-1:0];
-      addr_col_s1   <= addr_pool ? (map_col >> 1) : map_col;
-      addr_plane_s1 <= plane[LOCAL_W-1:0];
-      addr_slot_s1  <= addr_slot;
-      addr_s2_s1    <= addr_out_s2;
-      addr_ng_s1    <= addr_ng;
-      addr_rw_s1    <= addr_rw;
-    end
+    addr_row_s1   <= local_row[LOCAL_W-1:0];
+    addr_col_s1   <= addr_pool ? (map_col >> 1) : map_col;
+    addr_plane_s1 <= plane[LOCAL_W-1:0];
+    addr_slot_s1  <= addr_slot;
+    addr_s2_s1    <= addr_out_s2;
+    addr_ng_s1    <= addr_ng;
+    addr_rw_s1    <= addr_rw;
   end
 
   // Form the address terms
@@ -101,14 +97,12 @@ module wf_post_addr (
   reg [BANK_W-1:0] addr_bank_s2;
 
   always @(posedge clk) begin
-    if (addr_advance) begin
-      addr_slot_base_s2    <= (slot_wide << SLOT_SHIFT_HIGH) + (slot_wide << SLOT_SHIFT_LOW);
-      addr_row_offset_s2   <= row_offset[AW-1:0];
-      addr_plane_offset_s2 <= plane_offset[AW-1:0];
-      addr_cell_s2         <= cell_index[AW-1:0];
-      addr_ng_s2           <= {{(AW - PASS_OUT_NG_W) {1'b0}}, addr_ng_s1};
-      addr_bank_s2         <= bank_col + addr_plane_s1[BANK_W-1:0];
-    end
+    addr_slot_base_s2    <= (slot_wide << SLOT_SHIFT_HIGH) + (slot_wide << SLOT_SHIFT_LOW);
+    addr_row_offset_s2   <= row_offset[AW-1:0];
+    addr_plane_offset_s2 <= plane_offset[AW-1:0];
+    addr_cell_s2         <= cell_index[AW-1:0];
+    addr_ng_s2           <= {{(AW - PASS_OUT_NG_W) {1'b0}}, addr_ng_s1};
+    addr_bank_s2         <= bank_col + addr_plane_s1[BANK_W-1:0];
   end
 
   // Sum in two levels
@@ -118,12 +112,10 @@ module wf_post_addr (
   reg [BANK_W-1:0] addr_bank_s3;
 
   always @(posedge clk) begin
-    if (addr_advance) begin
-      addr_base_s3 <= addr_slot_base_s2 + addr_row_offset_s2;
-      addr_part_s3 <= addr_plane_offset_s2 + addr_cell_s2;
-      addr_ng_s3   <= addr_ng_s2;
-      addr_bank_s3 <= addr_bank_s2;
-    end
+    addr_base_s3 <= addr_slot_base_s2 + addr_row_offset_s2;
+    addr_part_s3 <= addr_plane_offset_s2 + addr_cell_s2;
+    addr_ng_s3   <= addr_ng_s2;
+    addr_bank_s3 <= addr_bank_s2;
   end
 
   reg [AW-1:0] addr_word0_s4;
@@ -131,11 +123,9 @@ module wf_post_addr (
   reg [BANK_W-1:0] addr_bank_s4;
 
   always @(posedge clk) begin
-    if (addr_advance) begin
-      addr_word0_s4 <= addr_base_s3 + addr_part_s3;
-      addr_word1_s4 <= addr_base_s3 + addr_part_s3 + addr_ng_s3;
-      addr_bank_s4  <= addr_bank_s3;
-    end
+    addr_word0_s4 <= addr_base_s3 + addr_part_s3;
+    addr_word1_s4 <= addr_base_s3 + addr_part_s3 + addr_ng_s3;
+    addr_bank_s4  <= addr_bank_s3;
   end
 
   assign addr_bank  = addr_bank_s4;

@@ -99,9 +99,50 @@ module wf_post_out (
     end
   end
 
+  // Catch one pixel behind a stalled write stage
+  // The pipeline enable is this flop, so a stall reaches the pipeline one
+  // cycle late and the pixel that still arrives waits here. The write stage
+  // takes it first when it frees, so writes keep the order and the cycles of
+  // a combinational stall.
+  localparam integer SKID_W = PASS_OUT_SLOT_W + PASS_TAG_W + BANK_W + 2 * AW + 2 * DW + 6;
+
+  wire [SKID_W-1:0] skid_in = {
+    out_valid,
+    out_valid & out_write,
+    out_valid & out_write & out_two,
+    out_last,
+    out_fill,
+    out_layer_last,
+    out_slot,
+    out_tag,
+    out_bank,
+    out_word0,
+    out_word1,
+    pack_low,
+    pack_high
+  };
+
+  reg skid_valid;
+  reg [SKID_W-1:0] skid_data;
+  wire out_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skid_valid <= 1'b0;
+    else if (cmd_clear) skid_valid <= 1'b0;
+    else skid_valid <= ~out_free & (skid_valid | out_valid);
+  end
+
+  always @(posedge clk) begin
+    if (!skid_valid) skid_data <= skid_in;
+  end
+
+  assign out_advance = ~skid_valid;
+
   // Hold one pixel until its banks accept it
   // Each bank queue takes its word on its own ready, so a word that has
   // gone is dropped while the other one waits.
+  wire [SKID_W-1:0] stage_in = skid_valid ? skid_data : skid_in;
+
   reg out_valid_s14;
   reg out_need0_s14;
   reg out_need1_s14;
@@ -126,8 +167,8 @@ module wf_post_out (
   wire mark_ready;
   wire out_hold = out_valid_s14 & (out_wait0 | out_wait1 | (out_mark & ~mark_ready));
 
-  assign out_advance = ~out_hold;
-  assign out_retire  = out_valid_s14 & ~out_hold;
+  assign out_free   = ~out_hold;
+  assign out_retire = out_valid_s14 & ~out_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,15 +184,9 @@ module wf_post_out (
       out_valid_s14 <= 1'b0;
       out_need0_s14 <= 1'b0;
       out_need1_s14 <= 1'b0;
-    end else if (out_advance) begin
-      out_valid_s14      <= out_valid;
-      out_need0_s14      <= out_valid & out_write;
-      out_need1_s14      <= out_valid & out_write & out_two;
-      out_last_s14       <= out_last;
-      out_fill_s14       <= out_fill;
-      out_layer_last_s14 <= out_layer_last;
-      out_slot_s14       <= out_slot;
-      out_tag_s14        <= out_tag;
+    end else if (out_free) begin
+      {out_valid_s14, out_need0_s14, out_need1_s14, out_last_s14, out_fill_s14, out_layer_last_s14,
+       out_slot_s14, out_tag_s14} <= stage_in[SKID_W-1-:PASS_OUT_SLOT_W+PASS_TAG_W+6];
     end else begin
       out_need0_s14 <= out_wait0;
       out_need1_s14 <= out_wait1;
@@ -159,12 +194,9 @@ module wf_post_out (
   end
 
   always @(posedge clk) begin
-    if (out_advance) begin
-      out_bank_s14  <= out_bank;
-      out_word0_s14 <= out_word0;
-      out_word1_s14 <= out_word1;
-      out_data0_s14 <= pack_low;
-      out_data1_s14 <= pack_high;
+    if (out_free) begin
+      {out_bank_s14, out_word0_s14, out_word1_s14, out_data0_s14, out_data1_s14} <=
+          stage_in[BANK_W+2*AW+2*DW-1:0];
     end
   end
 
@@ -262,6 +294,6 @@ module wf_post_out (
     end
   end
 
-  assign out_busy = out_valid_s14 | mark_valid | (|out_pending);
+  assign out_busy = skid_valid | out_valid_s14 | mark_valid | (|out_pending);
 
 endmodule

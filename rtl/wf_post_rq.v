@@ -2,7 +2,6 @@
 
 module wf_post_rq (
     input  wire        clk,
-    input  wire        rq_advance,
     input  wire [31:0] rq_acc,
     input  wire [31:0] rq_bias,
     input  wire [31:0] rq_scale,
@@ -39,11 +38,9 @@ module wf_post_rq (
   reg [31:0] rq_scale_s1;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_acc_s1   <= rq_acc;
-      rq_bias_s1  <= rq_bias;
-      rq_scale_s1 <= rq_scale;
-    end
+    rq_acc_s1   <= rq_acc;
+    rq_bias_s1  <= rq_bias;
+    rq_scale_s1 <= rq_scale;
   end
 
   // Add bias modulo 2^32
@@ -51,10 +48,8 @@ module wf_post_rq (
   reg [31:0] rq_scale_s2;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sum_s2   <= rq_acc_s1 + rq_bias_s1;
-      rq_scale_s2 <= rq_scale_s1;
-    end
+    rq_sum_s2   <= rq_acc_s1 + rq_bias_s1;
+    rq_scale_s2 <= rq_scale_s1;
   end
 
   // Take the magnitude
@@ -63,11 +58,9 @@ module wf_post_rq (
   reg [31:0] rq_scale_s3;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s3  <= rq_sum_s2[ACC_W-1];
-      rq_mag_s3   <= rq_sum_s2[ACC_W-1] ? (~rq_sum_s2 + 1'b1) : rq_sum_s2;
-      rq_scale_s3 <= rq_scale_s2;
-    end
+    rq_sign_s3  <= rq_sum_s2[ACC_W-1];
+    rq_mag_s3   <= rq_sum_s2[ACC_W-1] ? (~rq_sum_s2 + 1'b1) : rq_sum_s2;
+    rq_scale_s3 <= rq_scale_s2;
   end
 
   // Count leading zeros and normalize in one pass
@@ -97,12 +90,10 @@ module wf_post_rq (
   reg [31:0] rq_scale_s4;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s4  <= rq_sign_s3;
-      rq_norm_s4  <= lz_step1;
-      rq_lz_s4    <= lz_count;
-      rq_scale_s4 <= rq_scale_s3;
-    end
+    rq_sign_s4  <= rq_sign_s3;
+    rq_norm_s4  <= lz_step1;
+    rq_lz_s4    <= lz_count;
+    rq_scale_s4 <= rq_scale_s3;
   end
 
   // Round the sum to FP32
@@ -118,19 +109,17 @@ module wf_post_rq (
   reg [SIG_W-1:0] rq_scale_sig_s5;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s5 <= rq_sign_s4 ^ rq_scale_s4[FP_SIGN_BIT];
-      rq_zero_s5 <= ~rq_norm_s4[ACC_W-1] | (scale_exp == {FP_EXP_W{1'b0}});
-      rq_sig_s5 <= to_float_carry ? SIG_ONE : to_float_sum[SIG_W-1:0];
-      rq_exp_s5 <= $signed(
-          {2'b00, scale_exp}
-      ) + EXP_OFFSET - $signed(
-          {{(EXP_W - LZ_W) {1'b0}}, rq_lz_s4}
-      ) + $signed(
-          {{(EXP_W - 1) {1'b0}}, to_float_carry}
-      );
-      rq_scale_sig_s5 <= {1'b1, rq_scale_s4[FP_FRAC_W-1:0]};
-    end
+    rq_sign_s5 <= rq_sign_s4 ^ rq_scale_s4[FP_SIGN_BIT];
+    rq_zero_s5 <= ~rq_norm_s4[ACC_W-1] | (scale_exp == {FP_EXP_W{1'b0}});
+    rq_sig_s5 <= to_float_carry ? SIG_ONE : to_float_sum[SIG_W-1:0];
+    rq_exp_s5 <= $signed(
+        {2'b00, scale_exp}
+    ) + EXP_OFFSET - $signed(
+        {{(EXP_W - LZ_W) {1'b0}}, rq_lz_s4}
+    ) + $signed(
+        {{(EXP_W - 1) {1'b0}}, to_float_carry}
+    );
+    rq_scale_sig_s5 <= {1'b1, rq_scale_s4[FP_FRAC_W-1:0]};
   end
 
   // Form the partial products
@@ -143,14 +132,12 @@ module wf_post_rq (
   reg [PART_PROD_W-1:0] rq_part2_s6;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s6  <= rq_sign_s5;
-      rq_zero_s6  <= rq_zero_s5;
-      rq_exp_s6   <= rq_exp_s5;
-      rq_part0_s6 <= rq_sig_s5 * rq_scale_sig_s5[0+:PART_W];
-      rq_part1_s6 <= rq_sig_s5 * rq_scale_sig_s5[PART_W+:PART_W];
-      rq_part2_s6 <= rq_sig_s5 * rq_scale_sig_s5[2*PART_W+:PART_W];
-    end
+    rq_sign_s6  <= rq_sign_s5;
+    rq_zero_s6  <= rq_zero_s5;
+    rq_exp_s6   <= rq_exp_s5;
+    rq_part0_s6 <= rq_sig_s5 * rq_scale_sig_s5[0+:PART_W];
+    rq_part1_s6 <= rq_sig_s5 * rq_scale_sig_s5[PART_W+:PART_W];
+    rq_part2_s6 <= rq_sig_s5 * rq_scale_sig_s5[2*PART_W+:PART_W];
   end
 
   // Sum the partial products
@@ -160,13 +147,11 @@ module wf_post_rq (
   reg [PROD_W-1:0] rq_prod_s7;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s7 <= rq_sign_s6;
-      rq_zero_s7 <= rq_zero_s6;
-      rq_exp_s7 <= rq_exp_s6;
-      rq_prod_s7 <= {rq_part2_s6, {(2 * PART_W) {1'b0}}} + {{PART_W{1'b0}}, rq_part1_s6, {PART_W{1'b0}}}
-          + {{(2 * PART_W) {1'b0}}, rq_part0_s6};
-    end
+    rq_sign_s7 <= rq_sign_s6;
+    rq_zero_s7 <= rq_zero_s6;
+    rq_exp_s7 <= rq_exp_s6;
+    rq_prod_s7 <= {rq_part2_s6, {(2 * PART_W) {1'b0}}} + {{PART_W{1'b0}}, rq_part1_s6, {PART_W{1'b0}}}
+        + {{(2 * PART_W) {1'b0}}, rq_part0_s6};
   end
 
   // Round the product to FP32
@@ -183,16 +168,14 @@ module wf_post_rq (
   reg signed [EXP_W-1:0] rq_exp_s8;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s8 <= rq_sign_s7;
-      rq_zero_s8 <= rq_zero_s7;
-      rq_sig_s8 <= prod_round[SIG_W] ? SIG_ONE : prod_round[SIG_W-1:0];
-      rq_exp_s8 <= rq_exp_s7 + PROD_OFFSET + $signed(
-          {{(EXP_W - 1) {1'b0}}, prod_high}
-      ) + $signed(
-          {{(EXP_W - 1) {1'b0}}, prod_round[SIG_W]}
-      );
-    end
+    rq_sign_s8 <= rq_sign_s7;
+    rq_zero_s8 <= rq_zero_s7;
+    rq_sig_s8 <= prod_round[SIG_W] ? SIG_ONE : prod_round[SIG_W-1:0];
+    rq_exp_s8 <= rq_exp_s7 + PROD_OFFSET + $signed(
+        {{(EXP_W - 1) {1'b0}}, prod_high}
+    ) + $signed(
+        {{(EXP_W - 1) {1'b0}}, prod_round[SIG_W]}
+    );
   end
 
   // Shift the product to its integer part
@@ -210,18 +193,16 @@ module wf_post_rq (
   reg rq_sticky_s9;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s9 <= rq_sign_s8;
-      rq_big_s9  <= int_big & ~rq_zero_s8;
-      if (rq_zero_s8 | int_big | int_tiny) begin
-        rq_int_s9    <= {SIG_W{1'b0}};
-        rq_guard_s9  <= 1'b0;
-        rq_sticky_s9 <= 1'b0;
-      end else begin
-        rq_int_s9    <= int_shifted[PROD_W-1:SIG_W];
-        rq_guard_s9  <= int_shifted[SIG_W-1];
-        rq_sticky_s9 <= |int_shifted[SIG_W-2:0];
-      end
+    rq_sign_s9 <= rq_sign_s8;
+    rq_big_s9  <= int_big & ~rq_zero_s8;
+    if (rq_zero_s8 | int_big | int_tiny) begin
+      rq_int_s9    <= {SIG_W{1'b0}};
+      rq_guard_s9  <= 1'b0;
+      rq_sticky_s9 <= 1'b0;
+    end else begin
+      rq_int_s9    <= int_shifted[PROD_W-1:SIG_W];
+      rq_guard_s9  <= int_shifted[SIG_W-1];
+      rq_sticky_s9 <= |int_shifted[SIG_W-2:0];
     end
   end
 
@@ -233,11 +214,9 @@ module wf_post_rq (
   reg [SIG_W-1:0] rq_int_s10;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      rq_sign_s10 <= rq_sign_s9;
-      rq_big_s10  <= rq_big_s9;
-      rq_int_s10  <= rq_int_s9 + {{(SIG_W - 1) {1'b0}}, int_up};
-    end
+    rq_sign_s10 <= rq_sign_s9;
+    rq_big_s10  <= rq_big_s9;
+    rq_int_s10  <= rq_int_s9 + {{(SIG_W - 1) {1'b0}}, int_up};
   end
 
   // Saturate to INT16 and apply the sign
@@ -248,12 +227,10 @@ module wf_post_rq (
   reg [OUT_W-1:0] rq_value_s11;
 
   always @(posedge clk) begin
-    if (rq_advance) begin
-      if (sat_pos) rq_value_s11 <= 16'h7fff;
-      else if (sat_neg) rq_value_s11 <= 16'h8000;
-      else if (rq_sign_s10) rq_value_s11 <= ~int_low + 1'b1;
-      else rq_value_s11 <= int_low;
-    end
+    if (sat_pos) rq_value_s11 <= 16'h7fff;
+    else if (sat_neg) rq_value_s11 <= 16'h8000;
+    else if (rq_sign_s10) rq_value_s11 <= ~int_low + 1'b1;
+    else rq_value_s11 <= int_low;
   end
 
   assign rq_value = rq_value_s11;

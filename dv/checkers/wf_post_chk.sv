@@ -285,3 +285,48 @@ module wf_post_chk (
 endmodule
 
 bind wf_post wf_post_chk u_post_chk (.*);
+
+// Post-processor write stage checker
+
+module wf_post_out_chk #(
+    parameter integer SKID_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire cmd_clear,
+    input wire out_valid,
+    input wire out_free,
+    input wire out_advance,
+    input wire out_valid_s14,
+    input wire skid_valid,
+    input wire [SKID_W-1:0] skid_data,
+    input wire [SKID_W-1:0] skid_in
+);
+
+  // Check the skid buffer
+  a_skid_catch :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      !skid_valid && out_valid && !out_free |=> skid_valid && skid_data == $past(
+      skid_in
+  ))
+  else $error("wf_post_out_chk: pixel behind a held write stage was not caught");
+
+  a_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      skid_valid && !out_free |=> skid_valid && $stable(
+      skid_data
+  ))
+  else $error("wf_post_out_chk: caught pixel changed while the write stage held");
+
+  a_skid_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      skid_valid && out_free |=> !skid_valid && out_valid_s14)
+  else $error("wf_post_out_chk: caught pixel not passed to the write stage");
+
+  a_stall_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) out_advance == !skid_valid)
+  else $error("wf_post_out_chk: pipeline enable differs from the skid flag");
+
+endmodule
+
+bind wf_post_out wf_post_out_chk #(.SKID_W(SKID_W)) u_out_chk (.*);

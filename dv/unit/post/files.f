@@ -1,3 +1,4 @@
+rtl/wf_clk_gate.v
 rtl/wf_fifo.v
 rtl/wf_post_pipe.v
 rtl/wf_post_rq.v
