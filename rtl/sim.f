@@ -36,6 +36,7 @@ rtl/wf_spad_act_bank.v
 rtl/wf_spad_wgt_bank.v
 rtl/wf_sram_sp.v
 rtl/wf_tenc.v
+rtl/wf_tenc_lane.v
 rtl/wf_tenc_naf.v
 rtl/wf_tenc_ser.v
 rtl/wf_sram_model.v

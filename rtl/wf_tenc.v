@@ -44,13 +44,13 @@ module wf_tenc (
   // Term counts reach 8, lane sums of 8 counts reach 64
   localparam integer TENC_CNT_W = NPU_EXP_W;
   localparam integer TENC_SUM_W = NPU_LEN_W;
-  localparam integer TENC_PROD_W = 2 * TENC_SUM_W;
   localparam integer TENC_SPAN = (NPU_ROWS > NPU_COLS) ? NPU_ROWS : NPU_COLS;
   localparam integer TENC_WIN_W = $clog2(NPU_HIST_WINDOW);
   localparam integer TENC_CREDIT_W = 2;
-  localparam [TENC_CREDIT_W-1:0] TENC_CREDIT_ONE = 2'd1;
   localparam integer TENC_AGE_W = 2;
   localparam [TENC_AGE_W-1:0] TENC_SCHED_DONE = 2'd3;
+  localparam [TENC_AGE_W-1:0] TENC_SCHED_NEAR = 2'd2;
+  localparam [NPU_LEN_W-1:0] TENC_LEFT_ONE = 7'd1;
   // The window counter wraps by itself because NPU_HIST_WINDOW is a power of two
   localparam [TENC_WIN_W-1:0] TENC_WIN_LAST = {TENC_WIN_W{1'b1}};
 
@@ -88,13 +88,11 @@ module wf_tenc (
   output reg [NPU_TAG_W-1:0] tenc_stat_tag;
   output reg tenc_stat_wait_drain;
 
-  // Recoded set
+  // Operand set
   reg                                    tenc_valid_s1;
   reg     [              TENC_AGE_W-1:0] tenc_age_s1;
-  reg     [ NPU_COL_LANES*NPU_OPD_W-1:0] tenc_act_pos_s1;
-  reg     [ NPU_COL_LANES*NPU_OPD_W-1:0] tenc_act_neg_s1;
-  reg     [ NPU_ROW_LANES*NPU_OPD_W-1:0] tenc_wgt_pos_s1;
-  reg     [ NPU_ROW_LANES*NPU_OPD_W-1:0] tenc_wgt_neg_s1;
+  reg     [           NPU_COL_OPD_W-1:0] tenc_act_s1;
+  reg     [           NPU_ROW_OPD_W-1:0] tenc_wgt_s1;
   reg     [               NPU_LEN_W-1:0] tenc_lmin_s1;
   reg                                    tenc_acc_s1;
   reg                                    tenc_first_s1;
@@ -102,10 +100,10 @@ module wf_tenc (
   reg     [                NPU_ROWS-1:0] tenc_row_mask_s1;
   reg     [                NPU_COLS-1:0] tenc_col_mask_s1;
   reg     [               NPU_TAG_W-1:0] tenc_tag_s1;
-  wire    [ NPU_COL_LANES*NPU_OPD_W-1:0] tenc_act_pos;
-  wire    [ NPU_COL_LANES*NPU_OPD_W-1:0] tenc_act_neg;
-  wire    [ NPU_ROW_LANES*NPU_OPD_W-1:0] tenc_wgt_pos;
-  wire    [ NPU_ROW_LANES*NPU_OPD_W-1:0] tenc_wgt_neg;
+  wire    [           NPU_COL_OPD_W-1:0] tenc_act_pos;
+  wire    [           NPU_COL_OPD_W-1:0] tenc_act_neg;
+  wire    [           NPU_ROW_OPD_W-1:0] tenc_wgt_pos;
+  wire    [           NPU_ROW_OPD_W-1:0] tenc_wgt_neg;
 
   // Schedule
   reg     [    NPU_LANES*TENC_CNT_W-1:0] tenc_act_max_s2;
@@ -113,49 +111,44 @@ module wf_tenc (
   reg     [    NPU_LANES*TENC_SUM_W-1:0] tenc_act_sum_s2;
   reg     [    NPU_LANES*TENC_SUM_W-1:0] tenc_wgt_sum_s2;
   reg     [     NPU_LANES*NPU_LEN_W-1:0] tenc_len_s3;
-  reg     [   NPU_LANES*TENC_PROD_W-1:0] tenc_pairs_s3;
+  reg     [   NPU_LANES*NPU_PAIRS_W-1:0] tenc_pairs_s3;
   reg     [               NPU_LEN_W-1:0] tenc_len_s4;
   reg     [             NPU_PAIRS_W-1:0] tenc_pairs_s4;
   reg     [    NPU_LANES*TENC_CNT_W-1:0] tenc_act_max;
   reg     [    NPU_LANES*TENC_CNT_W-1:0] tenc_wgt_max;
   reg     [    NPU_LANES*TENC_SUM_W-1:0] tenc_act_sum;
   reg     [    NPU_LANES*TENC_SUM_W-1:0] tenc_wgt_sum;
-  reg     [               NPU_LEN_W-1:0] tenc_len;
-  reg     [             NPU_PAIRS_W-1:0] tenc_pairs;
   reg     [    TENC_SPAN*TENC_CNT_W-1:0] tenc_act_lane;
   reg     [    TENC_SPAN*TENC_CNT_W-1:0] tenc_wgt_lane;
-  reg     [     NPU_LANES*NPU_LEN_W-1:0] tenc_len_tree;
-  reg     [   NPU_LANES*NPU_PAIRS_W-1:0] tenc_pairs_tree;
+  wire    [               NPU_LEN_W-1:0] tenc_len;
   wire    [NPU_COL_LANES*TENC_CNT_W-1:0] tenc_act_count;
   wire    [NPU_ROW_LANES*TENC_CNT_W-1:0] tenc_wgt_count;
 
   // Step control
+  reg                                    tenc_start_due;
   reg                                    tenc_step;
   reg     [               NPU_LEN_W-1:0] tenc_left;
   reg     [              TENC_WIN_W-1:0] tenc_window;
   reg                                    tenc_pass_end;
   reg     [           TENC_CREDIT_W-1:0] tenc_credit;
-  reg     [    NPU_LANES*TENC_CNT_W-1:0] tenc_lane_width;
-  reg     [    NPU_LANES*TENC_CNT_W-1:0] tenc_lane_phase;
-  reg     [    NPU_LANES*TENC_CNT_W-1:0] tenc_lane_periods;
-  reg     [               NPU_LANES-1:0] tenc_lane_go;
-  reg     [               NPU_LANES-1:0] tenc_lane_period;
-  reg     [               NPU_LANES-1:0] tenc_lane_tick;
-  reg     [               NPU_LANES-1:0] tenc_lane_stop;
   wire                                   tenc_accept;
   wire                                   tenc_sched_done;
   wire                                   tenc_engine_free;
-  wire                                   tenc_credit_ok;
-  wire    [           TENC_CREDIT_W-1:0] tenc_earlier;
   wire                                   tenc_start;
   wire                                   tenc_continue;
+  wire                                   tenc_sched_next;
+  wire                                   tenc_free_next;
+  wire    [           TENC_CREDIT_W-1:0] tenc_earlier_next;
+  wire                                   tenc_credit_next;
+  wire                                   tenc_start_next;
+  wire                                   tenc_continue_next;
   wire    [               NPU_LEN_W-1:0] tenc_left_next;
   wire    [              TENC_WIN_W-1:0] tenc_window_next;
   integer                                lane;
   integer                                pos;
-  integer                                level;
   genvar opd;
   genvar ln;
+  genvar slot;
 
   // Count nonzero digits with an adder tree (a NAF has at most 8 of 16)
   function automatic [TENC_CNT_W-1:0] term_count;
@@ -214,33 +207,50 @@ module wf_tenc (
     end
   endfunction
 
-  // Recode every operand of the incoming set
-  generate
-    for (opd = 0; opd < NPU_COL_LANES; opd = opd + 1) begin : g_act_naf
-      wf_tenc_naf u_naf (
-          .naf_operand(opf_set_act[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .naf_pos    (tenc_act_pos[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .naf_neg    (tenc_act_neg[opd*NPU_OPD_W+:NPU_OPD_W])
-      );
+  // Longest lane product, as a tree
+  function automatic [NPU_LEN_W-1:0] step_max;
+    input [NPU_LANES*NPU_LEN_W-1:0] lengths;
+    reg [NPU_LANES*NPU_LEN_W-1:0] work;
+    integer stride;
+    integer item;
+    begin
+      work = lengths;
+      for (stride = 1; stride < NPU_LANES; stride = stride * 2) begin
+        for (item = 0; item + stride < NPU_LANES; item = item + 2 * stride) begin
+          if (work[(item+stride)*NPU_LEN_W+:NPU_LEN_W] > work[item*NPU_LEN_W+:NPU_LEN_W])
+            work[item*NPU_LEN_W+:NPU_LEN_W] = work[(item+stride)*NPU_LEN_W+:NPU_LEN_W];
+        end
+      end
+      step_max = work[NPU_LEN_W-1:0];
     end
-    for (opd = 0; opd < NPU_ROW_LANES; opd = opd + 1) begin : g_wgt_naf
-      wf_tenc_naf u_naf (
-          .naf_operand(opf_set_wgt[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .naf_pos    (tenc_wgt_pos[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .naf_neg    (tenc_wgt_neg[opd*NPU_OPD_W+:NPU_OPD_W])
-      );
+  endfunction
+
+  // Total of the lane pair counts, as a tree
+  function automatic [NPU_PAIRS_W-1:0] step_sum;
+    input [NPU_LANES*NPU_PAIRS_W-1:0] pairs;
+    reg [NPU_LANES*NPU_PAIRS_W-1:0] work;
+    integer stride;
+    integer item;
+    begin
+      work = pairs;
+      for (stride = 1; stride < NPU_LANES; stride = stride * 2) begin
+        for (item = 0; item + stride < NPU_LANES; item = item + 2 * stride) begin
+          work[item*NPU_PAIRS_W+:NPU_PAIRS_W] = work[item*NPU_PAIRS_W+:NPU_PAIRS_W] +
+              work[(item+stride)*NPU_PAIRS_W+:NPU_PAIRS_W];
+        end
+      end
+      step_sum = work[NPU_PAIRS_W-1:0];
     end
-  endgenerate
+  endfunction
 
   // Accept a set when stage 1 is empty or leaves this cycle
-  assign tenc_set_ready = !cmd_clear && (!tenc_valid_s1 || tenc_start);
+  assign tenc_set_ready = !cmd_clear && (!tenc_valid_s1 || tenc_start_due);
   assign tenc_accept = opf_set_valid && tenc_set_ready;
 
-  // Hold recoded digits, keeping the weights in place for a reused set
+  // Hold the operands as sent, keeping the weights in place for a reused set
   always @(posedge clk) begin
     if (tenc_accept) begin
-      tenc_act_pos_s1  <= tenc_act_pos;
-      tenc_act_neg_s1  <= tenc_act_neg;
+      tenc_act_s1      <= opf_set_act;
       tenc_lmin_s1     <= opf_set_lmin;
       tenc_acc_s1      <= opf_set_acc;
       tenc_first_s1    <= opf_set_first;
@@ -249,10 +259,7 @@ module wf_tenc (
       tenc_col_mask_s1 <= opf_set_col_mask;
       tenc_tag_s1      <= opf_set_tag;
     end
-    if (tenc_accept && !opf_set_wgt_reuse) begin
-      tenc_wgt_pos_s1 <= tenc_wgt_pos;
-      tenc_wgt_neg_s1 <= tenc_wgt_neg;
-    end
+    if (tenc_accept && !opf_set_wgt_reuse) tenc_wgt_s1 <= opf_set_wgt;
   end
 
   // Track stage 1 and the age of its schedule
@@ -274,16 +281,34 @@ module wf_tenc (
 
   assign tenc_sched_done = tenc_valid_s1 && (tenc_age_s1 == TENC_SCHED_DONE);
 
+  // Recode every operand of the held set
+  generate
+    for (opd = 0; opd < NPU_COL_LANES; opd = opd + 1) begin : g_act_naf
+      wf_tenc_naf u_naf (
+          .naf_operand(tenc_act_s1[opd*NPU_OPD_W+:NPU_OPD_W]),
+          .naf_pos    (tenc_act_pos[opd*NPU_OPD_W+:NPU_OPD_W]),
+          .naf_neg    (tenc_act_neg[opd*NPU_OPD_W+:NPU_OPD_W])
+      );
+    end
+    for (opd = 0; opd < NPU_ROW_LANES; opd = opd + 1) begin : g_wgt_naf
+      wf_tenc_naf u_naf (
+          .naf_operand(tenc_wgt_s1[opd*NPU_OPD_W+:NPU_OPD_W]),
+          .naf_pos    (tenc_wgt_pos[opd*NPU_OPD_W+:NPU_OPD_W]),
+          .naf_neg    (tenc_wgt_neg[opd*NPU_OPD_W+:NPU_OPD_W])
+      );
+    end
+  endgenerate
+
   // Count the terms of every recoded operand
   generate
     for (opd = 0; opd < NPU_COL_LANES; opd = opd + 1) begin : g_act_count
       assign tenc_act_count[opd*TENC_CNT_W+:TENC_CNT_W] = term_count(
-          tenc_act_pos_s1[opd*NPU_OPD_W+:NPU_OPD_W] | tenc_act_neg_s1[opd*NPU_OPD_W+:NPU_OPD_W]
+          tenc_act_pos[opd*NPU_OPD_W+:NPU_OPD_W] | tenc_act_neg[opd*NPU_OPD_W+:NPU_OPD_W]
       );
     end
     for (opd = 0; opd < NPU_ROW_LANES; opd = opd + 1) begin : g_wgt_count
       assign tenc_wgt_count[opd*TENC_CNT_W+:TENC_CNT_W] = term_count(
-          tenc_wgt_pos_s1[opd*NPU_OPD_W+:NPU_OPD_W] | tenc_wgt_neg_s1[opd*NPU_OPD_W+:NPU_OPD_W]
+          tenc_wgt_pos[opd*NPU_OPD_W+:NPU_OPD_W] | tenc_wgt_neg[opd*NPU_OPD_W+:NPU_OPD_W]
       );
     end
   endgenerate
@@ -308,27 +333,6 @@ module wf_tenc (
     end
   end
 
-  // Reduce the lane products to the step length and the pair count, as trees
-  always @(*) begin
-    for (lane = 0; lane < NPU_LANES; lane = lane + 1)
-    tenc_pairs_tree[lane*NPU_PAIRS_W+:NPU_PAIRS_W] = {
-      {(NPU_PAIRS_W - TENC_PROD_W) {1'b0}}, tenc_pairs_s3[lane*TENC_PROD_W+:TENC_PROD_W]
-    };
-    tenc_len_tree = tenc_len_s3;
-    for (level = 1; level < NPU_LANES; level = level * 2) begin
-      for (lane = 0; lane + level < NPU_LANES; lane = lane + 2 * level) begin
-        if (tenc_len_tree[(lane+level)*NPU_LEN_W+:NPU_LEN_W] > tenc_len_tree[lane*NPU_LEN_W+:NPU_LEN_W])
-          tenc_len_tree[lane*NPU_LEN_W+:NPU_LEN_W] = tenc_len_tree[(lane+level)*NPU_LEN_W+:NPU_LEN_W];
-        tenc_pairs_tree[lane*NPU_PAIRS_W+:NPU_PAIRS_W] =
-            tenc_pairs_tree[lane*NPU_PAIRS_W+:NPU_PAIRS_W] +
-            tenc_pairs_tree[(lane+level)*NPU_PAIRS_W+:NPU_PAIRS_W];
-      end
-    end
-    tenc_len = (tenc_len_tree[NPU_LEN_W-1:0] > tenc_lmin_s1) ? tenc_len_tree[NPU_LEN_W-1:0] :
-        tenc_lmin_s1;
-    tenc_pairs = tenc_pairs_tree[NPU_PAIRS_W-1:0];
-  end
-
   // Register the schedule in three stages behind stage 1
   always @(posedge clk) begin
     tenc_act_max_s2 <= tenc_act_max;
@@ -336,7 +340,7 @@ module wf_tenc (
     tenc_act_sum_s2 <= tenc_act_sum;
     tenc_wgt_sum_s2 <= tenc_wgt_sum;
     tenc_len_s4     <= tenc_len;
-    tenc_pairs_s4   <= tenc_pairs;
+    tenc_pairs_s4   <= step_sum(tenc_pairs_s3);
   end
 
   generate
@@ -344,22 +348,40 @@ module wf_tenc (
       always @(posedge clk) begin
         tenc_len_s3[ln*NPU_LEN_W+:NPU_LEN_W] <=
             tenc_act_max_s2[ln*TENC_CNT_W+:TENC_CNT_W] * tenc_wgt_max_s2[ln*TENC_CNT_W+:TENC_CNT_W];
-        tenc_pairs_s3[ln*TENC_PROD_W+:TENC_PROD_W] <=
+        tenc_pairs_s3[ln*NPU_PAIRS_W+:NPU_PAIRS_W] <=
             tenc_act_sum_s2[ln*TENC_SUM_W+:TENC_SUM_W] * tenc_wgt_sum_s2[ln*TENC_SUM_W+:TENC_SUM_W];
       end
     end
   endgenerate
 
+  // Stretch the step to the minimum length of the set
+  assign tenc_len = (step_max(tenc_len_s3) > tenc_lmin_s1) ? step_max(tenc_len_s3) : tenc_lmin_s1;
+
   // Start when the schedule is ready, the last step ends and the drain has room
   assign tenc_engine_free = !tenc_step || (tenc_left == {NPU_LEN_W{1'b0}});
-  // Hold a pass's last step until every earlier pass has left the drain, so the copy finds it free
-  assign tenc_earlier = tenc_credit - {{(TENC_CREDIT_W - 1) {1'b0}}, !tenc_first_s1};
-  assign tenc_credit_ok = !tenc_last_s1 || (tenc_earlier == {TENC_CREDIT_W{1'b0}}) ||
-      ((tenc_earlier == TENC_CREDIT_ONE) && post_drain_ack);
-  assign tenc_start = !cmd_clear && tenc_sched_done && tenc_engine_free && tenc_credit_ok;
+  assign tenc_start = tenc_start_due && !cmd_clear;
   assign tenc_continue = tenc_step && (tenc_left != {NPU_LEN_W{1'b0}});
   assign tenc_left_next = tenc_start ? tenc_len_s4 - 1'b1 : tenc_left - 1'b1;
   assign tenc_window_next = tenc_start ? {TENC_WIN_W{1'b0}} : tenc_window + 1'b1;
+
+  // Decide one cycle ahead whether the next cycle starts a step, from the state
+  // this cycle leaves behind. The registered decision is copied into every lane,
+  // so no enable of the serializers passes through logic in its own cycle. A
+  // drain acknowledge therefore frees a held last step one cycle later.
+  assign tenc_sched_next = tenc_valid_s1 && !tenc_start && (tenc_age_s1 >= TENC_SCHED_NEAR);
+  assign tenc_free_next = !tenc_step || (tenc_left <= TENC_LEFT_ONE);
+  // Hold a pass's last step until every earlier pass has left the drain, so the copy finds it free
+  assign tenc_earlier_next = tenc_credit - {{(TENC_CREDIT_W - 1) {1'b0}}, post_drain_ack} -
+      {{(TENC_CREDIT_W - 1) {1'b0}}, !tenc_first_s1};
+  assign tenc_credit_next = !tenc_last_s1 || (tenc_earlier_next == {TENC_CREDIT_W{1'b0}});
+  assign tenc_start_next = !cmd_clear && tenc_sched_next && tenc_free_next && tenc_credit_next;
+  assign tenc_continue_next = !cmd_clear && (tenc_start ? (tenc_len_s4 != TENC_LEFT_ONE) :
+      (tenc_continue && (tenc_left != TENC_LEFT_ONE)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tenc_start_due <= 1'b0;
+    else tenc_start_due <= tenc_start_next;
+  end
 
   // Count passes started and not yet acknowledged
   always @(posedge clk or negedge rst_n) begin
@@ -398,7 +420,7 @@ module wf_tenc (
       tenc_stat_wait_drain <= 1'b0;
     end else begin
       tenc_stat_start      <= tenc_start;
-      tenc_stat_wait_drain <= tenc_sched_done && tenc_engine_free && !tenc_credit_ok;
+      tenc_stat_wait_drain <= tenc_sched_done && tenc_engine_free && !tenc_start_due;
       if (tenc_start) begin
         tenc_step       <= 1'b1;
         tenc_pass_end   <= tenc_last_s1;
@@ -426,98 +448,55 @@ module wf_tenc (
   assign tenc_cyc_valid = tenc_step;
   assign tenc_stat_step = tenc_step;
 
-  // Decide each lane's serializer action for the next cycle
-  always @(*) begin
-    for (lane = 0; lane < NPU_LANES; lane = lane + 1) begin
-      tenc_lane_go[lane] = (tenc_act_max_s2[lane*TENC_CNT_W+:TENC_CNT_W] != {TENC_CNT_W{1'b0}}) &&
-          (tenc_wgt_max_s2[lane*TENC_CNT_W+:TENC_CNT_W] != {TENC_CNT_W{1'b0}});
-      tenc_lane_period[lane] = 1'b0;
-      tenc_lane_tick[lane] = 1'b0;
-      tenc_lane_stop[lane] = !tenc_continue;
-      if (tenc_continue && tenc_lane_periods[lane*TENC_CNT_W+:TENC_CNT_W] != {TENC_CNT_W{1'b0}}) begin
-        if (tenc_lane_phase[lane*TENC_CNT_W+:TENC_CNT_W] ==
-            tenc_lane_width[lane*TENC_CNT_W+:TENC_CNT_W] - 1'b1) begin
-          if (tenc_lane_periods[lane*TENC_CNT_W+:TENC_CNT_W] == {{(TENC_CNT_W - 1) {1'b0}}, 1'b1})
-            tenc_lane_stop[lane] = 1'b1;
-          else tenc_lane_period[lane] = 1'b1;
-        end else begin
-          tenc_lane_tick[lane] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Advance the period counters of each lane
+  // Serialize each lane across its columns and rows
   generate
     for (ln = 0; ln < NPU_LANES; ln = ln + 1) begin : g_lane
-      wire [TENC_CNT_W-1:0] lane_width = tenc_wgt_max_s2[ln*TENC_CNT_W+:TENC_CNT_W];
-      wire [TENC_CNT_W-1:0] lane_count = tenc_act_max_s2[ln*TENC_CNT_W+:TENC_CNT_W];
-      wire [TENC_CNT_W-1:0] lane_left = tenc_lane_periods[ln*TENC_CNT_W+:TENC_CNT_W];
+      wire [NPU_COLS*NPU_OPD_W-1:0] lane_col_pos;
+      wire [NPU_COLS*NPU_OPD_W-1:0] lane_col_neg;
+      wire [NPU_ROWS*NPU_OPD_W-1:0] lane_row_pos;
+      wire [NPU_ROWS*NPU_OPD_W-1:0] lane_row_neg;
+      wire [NPU_COLS-1:0] lane_col_valid;
+      wire [NPU_COLS-1:0] lane_col_sign;
+      wire [NPU_COLS*NPU_EXP_W-1:0] lane_col_exp;
+      wire [NPU_ROWS-1:0] lane_row_valid;
+      wire [NPU_ROWS-1:0] lane_row_sign;
+      wire [NPU_ROWS*NPU_EXP_W-1:0] lane_row_exp;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          tenc_lane_width[ln*TENC_CNT_W+:TENC_CNT_W]   <= {TENC_CNT_W{1'b0}};
-          tenc_lane_phase[ln*TENC_CNT_W+:TENC_CNT_W]   <= {TENC_CNT_W{1'b0}};
-          tenc_lane_periods[ln*TENC_CNT_W+:TENC_CNT_W] <= {TENC_CNT_W{1'b0}};
-        end else if (cmd_clear) begin
-          tenc_lane_periods[ln*TENC_CNT_W+:TENC_CNT_W] <= {TENC_CNT_W{1'b0}};
-        end else if (tenc_start) begin
-          tenc_lane_width[ln*TENC_CNT_W+:TENC_CNT_W] <= lane_width;
-          tenc_lane_phase[ln*TENC_CNT_W+:TENC_CNT_W] <= {TENC_CNT_W{1'b0}};
-          tenc_lane_periods[ln*TENC_CNT_W+:TENC_CNT_W] <=
-              tenc_lane_go[ln] ? lane_count : {TENC_CNT_W{1'b0}};
-        end else if (tenc_lane_period[ln]) begin
-          tenc_lane_phase[ln*TENC_CNT_W+:TENC_CNT_W]   <= {TENC_CNT_W{1'b0}};
-          tenc_lane_periods[ln*TENC_CNT_W+:TENC_CNT_W] <= lane_left - 1'b1;
-        end else if (tenc_lane_stop[ln]) begin
-          tenc_lane_phase[ln*TENC_CNT_W+:TENC_CNT_W]   <= {TENC_CNT_W{1'b0}};
-          tenc_lane_periods[ln*TENC_CNT_W+:TENC_CNT_W] <= {TENC_CNT_W{1'b0}};
-        end else if (tenc_lane_tick[ln]) begin
-          tenc_lane_phase[ln*TENC_CNT_W+:TENC_CNT_W] <=
-              tenc_lane_phase[ln*TENC_CNT_W+:TENC_CNT_W] + 1'b1;
-        end
+      for (slot = 0; slot < NPU_COLS; slot = slot + 1) begin : g_col
+        localparam integer OPD = slot * NPU_LANES + ln;
+        assign lane_col_pos[slot*NPU_OPD_W+:NPU_OPD_W] = tenc_act_pos[OPD*NPU_OPD_W+:NPU_OPD_W];
+        assign lane_col_neg[slot*NPU_OPD_W+:NPU_OPD_W] = tenc_act_neg[OPD*NPU_OPD_W+:NPU_OPD_W];
+        assign tenc_col_valid[OPD] = lane_col_valid[slot];
+        assign tenc_col_sign[OPD] = lane_col_sign[slot];
+        assign tenc_col_exp[OPD*NPU_EXP_W+:NPU_EXP_W] = lane_col_exp[slot*NPU_EXP_W+:NPU_EXP_W];
       end
-    end
-  endgenerate
+      for (slot = 0; slot < NPU_ROWS; slot = slot + 1) begin : g_row
+        localparam integer OPD = slot * NPU_LANES + ln;
+        assign lane_row_pos[slot*NPU_OPD_W+:NPU_OPD_W] = tenc_wgt_pos[OPD*NPU_OPD_W+:NPU_OPD_W];
+        assign lane_row_neg[slot*NPU_OPD_W+:NPU_OPD_W] = tenc_wgt_neg[OPD*NPU_OPD_W+:NPU_OPD_W];
+        assign tenc_row_valid[OPD] = lane_row_valid[slot];
+        assign tenc_row_sign[OPD] = lane_row_sign[slot];
+        assign tenc_row_exp[OPD*NPU_EXP_W+:NPU_EXP_W] = lane_row_exp[slot*NPU_EXP_W+:NPU_EXP_W];
+      end
 
-  // Serialize columns and rows
-  generate
-    for (opd = 0; opd < NPU_COL_LANES; opd = opd + 1) begin : g_col
-      wf_tenc_ser #(
-          .REPEAT(0)
-      ) u_ser (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .ser_clear (cmd_clear),
-          .ser_load  (tenc_start),
-          .ser_go    (tenc_lane_go[opd%NPU_LANES]),
-          .ser_period(tenc_lane_period[opd%NPU_LANES]),
-          .ser_tick  (tenc_lane_tick[opd%NPU_LANES]),
-          .ser_stop  (tenc_lane_stop[opd%NPU_LANES]),
-          .ser_pos   (tenc_act_pos_s1[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .ser_neg   (tenc_act_neg_s1[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .ser_valid (tenc_col_valid[opd]),
-          .ser_sign  (tenc_col_sign[opd]),
-          .ser_exp   (tenc_col_exp[opd*NPU_EXP_W+:NPU_EXP_W])
-      );
-    end
-    for (opd = 0; opd < NPU_ROW_LANES; opd = opd + 1) begin : g_row
-      wf_tenc_ser #(
-          .REPEAT(1)
-      ) u_ser (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .ser_clear (cmd_clear),
-          .ser_load  (tenc_start),
-          .ser_go    (tenc_lane_go[opd%NPU_LANES]),
-          .ser_period(tenc_lane_period[opd%NPU_LANES]),
-          .ser_tick  (tenc_lane_tick[opd%NPU_LANES]),
-          .ser_stop  (tenc_lane_stop[opd%NPU_LANES]),
-          .ser_pos   (tenc_wgt_pos_s1[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .ser_neg   (tenc_wgt_neg_s1[opd*NPU_OPD_W+:NPU_OPD_W]),
-          .ser_valid (tenc_row_valid[opd]),
-          .ser_sign  (tenc_row_sign[opd]),
-          .ser_exp   (tenc_row_exp[opd*NPU_EXP_W+:NPU_EXP_W])
+      wf_tenc_lane u_lane (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .cmd_clear         (cmd_clear),
+          .lane_start_next   (tenc_start_next),
+          .lane_continue_next(tenc_continue_next),
+          .lane_act_max      (tenc_act_max_s2[ln*TENC_CNT_W+:TENC_CNT_W]),
+          .lane_wgt_max      (tenc_wgt_max_s2[ln*TENC_CNT_W+:TENC_CNT_W]),
+          .lane_col_pos      (lane_col_pos),
+          .lane_col_neg      (lane_col_neg),
+          .lane_row_pos      (lane_row_pos),
+          .lane_row_neg      (lane_row_neg),
+          .lane_col_valid    (lane_col_valid),
+          .lane_col_sign     (lane_col_sign),
+          .lane_col_exp      (lane_col_exp),
+          .lane_row_valid    (lane_row_valid),
+          .lane_row_sign     (lane_row_sign),
+          .lane_row_exp      (lane_row_exp)
       );
     end
   endgenerate

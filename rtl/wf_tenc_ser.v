@@ -5,7 +5,6 @@ module wf_tenc_ser (
     rst_n,
     ser_clear,
     ser_load,
-    ser_go,
     ser_period,
     ser_tick,
     ser_stop,
@@ -28,7 +27,6 @@ module wf_tenc_ser (
   input wire rst_n;
   input wire ser_clear;
   input wire ser_load;
-  input wire ser_go;
   input wire ser_period;
   input wire ser_tick;
   input wire ser_stop;
@@ -40,25 +38,28 @@ module wf_tenc_ser (
 
   reg     [NPU_OPD_W-1:0] ser_digits;
   reg     [NPU_OPD_W-1:0] ser_signs;
+  reg     [NPU_OPD_W-1:0] ser_above;
   reg     [NPU_OPD_W-1:0] ser_source;
   reg     [NPU_EXP_W-1:0] ser_low_exp;
   reg                     ser_next;
-  wire    [NPU_OPD_W-1:0] ser_above;
   wire    [NPU_OPD_W-1:0] ser_source_neg;
-  wire    [NPU_OPD_W-1:0] ser_low;
   wire                    ser_has_term;
+  wire                    ser_emit;
   integer                 bit_index;
 
   // Keep the digit set for the whole step
   always @(posedge clk) begin
     if (ser_load) begin
-      ser_digits <= (ser_pos | ser_neg) & {NPU_OPD_W{ser_go}};
+      ser_digits <= ser_pos | ser_neg;
       ser_signs  <= ser_neg;
     end
   end
 
   // Mask the digits above the term on the bus, which are the ones not yet issued
-  assign ser_above = ({NPU_OPD_W{1'b1}} << ser_exp) << 1;
+  always @(*) begin
+    for (bit_index = 0; bit_index < NPU_OPD_W; bit_index = bit_index + 1)
+    ser_above[bit_index] = (bit_index > ser_exp);
+  end
 
   // Pick the digits to draw the next term from
   always @(*) begin
@@ -66,7 +67,7 @@ module wf_tenc_ser (
     ser_source = ser_digits & ser_above;
     if (ser_load) begin
       ser_next   = 1'b1;
-      ser_source = (ser_pos | ser_neg) & {NPU_OPD_W{ser_go}};
+      ser_source = ser_pos | ser_neg;
     end else if (ser_period) begin
       ser_next = 1'b1;
       if (REPEAT != 0) ser_source = ser_digits;
@@ -76,34 +77,38 @@ module wf_tenc_ser (
   end
 
   assign ser_source_neg = ser_load ? ser_neg : ser_signs;
-
-  // Isolate and encode the lowest remaining digit
-  assign ser_low = ser_source & (~ser_source + 1'b1);
   assign ser_has_term = |ser_source;
 
+  // Encode the lowest remaining digit, scanning from the top so the lowest one wins
   always @(*) begin
     ser_low_exp = {NPU_EXP_W{1'b0}};
-    for (bit_index = 0; bit_index < NPU_OPD_W; bit_index = bit_index + 1) begin
-      if (ser_low[bit_index]) ser_low_exp = ser_low_exp | bit_index[NPU_EXP_W-1:0];
+    for (bit_index = NPU_OPD_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (ser_source[bit_index]) ser_low_exp = bit_index[NPU_EXP_W-1:0];
     end
   end
 
   // Present a term or hold sign and exponent with valid low
+  assign ser_emit = ser_next && ser_has_term && !ser_clear;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ser_valid <= 1'b0;
-      ser_sign  <= 1'b0;
-      ser_exp   <= {NPU_EXP_W{1'b0}};
     end else if (ser_clear) begin
       ser_valid <= 1'b0;
     end else if (ser_next) begin
       ser_valid <= ser_has_term;
-      if (ser_has_term) begin
-        ser_sign <= |(ser_low & ser_source_neg);
-        ser_exp  <= ser_low_exp;
-      end
     end else if (ser_stop) begin
       ser_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ser_sign <= 1'b0;
+      ser_exp  <= {NPU_EXP_W{1'b0}};
+    end else if (ser_emit) begin
+      ser_sign <= ser_source_neg[ser_low_exp];
+      ser_exp  <= ser_low_exp;
     end
   end
 

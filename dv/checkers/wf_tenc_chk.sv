@@ -25,15 +25,17 @@ module wf_tenc_chk (
     tenc_cyc_valid,
     tenc_stat_start,
     post_drain_ack,
-    tenc_act_pos_s1,
-    tenc_act_neg_s1,
-    tenc_wgt_pos_s1,
-    tenc_wgt_neg_s1,
+    tenc_act_pos,
+    tenc_act_neg,
+    tenc_wgt_pos,
+    tenc_wgt_neg,
     tenc_start,
     tenc_first_s1,
     tenc_last_s1,
     tenc_credit,
-    tenc_left
+    tenc_left,
+    tenc_sched_done,
+    tenc_engine_free
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -64,15 +66,17 @@ module wf_tenc_chk (
   input wire tenc_cyc_valid;
   input wire tenc_stat_start;
   input wire post_drain_ack;
-  input wire [NPU_COL_OPD_W-1:0] tenc_act_pos_s1;
-  input wire [NPU_COL_OPD_W-1:0] tenc_act_neg_s1;
-  input wire [NPU_ROW_OPD_W-1:0] tenc_wgt_pos_s1;
-  input wire [NPU_ROW_OPD_W-1:0] tenc_wgt_neg_s1;
+  input wire [NPU_COL_OPD_W-1:0] tenc_act_pos;
+  input wire [NPU_COL_OPD_W-1:0] tenc_act_neg;
+  input wire [NPU_ROW_OPD_W-1:0] tenc_wgt_pos;
+  input wire [NPU_ROW_OPD_W-1:0] tenc_wgt_neg;
   input wire tenc_start;
   input wire tenc_first_s1;
   input wire tenc_last_s1;
   input wire [1:0] tenc_credit;
   input wire [NPU_LEN_W-1:0] tenc_left;
+  input wire tenc_sched_done;
+  input wire tenc_engine_free;
 
   localparam integer PE_LANES = NPU_ROWS * NPU_COLS * NPU_LANES;
 
@@ -127,8 +131,8 @@ module wf_tenc_chk (
 
   // Recoded stage sums back, in non-adjacent form
   for (genvar i = 0; i < NPU_COL_LANES; i++) begin : g_act
-    wire [NPU_OPD_W-1:0] pos = tenc_act_pos_s1[i*NPU_OPD_W+:NPU_OPD_W];
-    wire [NPU_OPD_W-1:0] neg = tenc_act_neg_s1[i*NPU_OPD_W+:NPU_OPD_W];
+    wire [NPU_OPD_W-1:0] pos = tenc_act_pos[i*NPU_OPD_W+:NPU_OPD_W];
+    wire [NPU_OPD_W-1:0] neg = tenc_act_neg[i*NPU_OPD_W+:NPU_OPD_W];
     wire [NPU_OPD_W-1:0] digits = pos | neg;
     a_sum :
     assert property (@(posedge clk) disable iff (!rst_n) chk_loaded |-> digit_value(
@@ -142,8 +146,8 @@ module wf_tenc_chk (
   end
 
   for (genvar i = 0; i < NPU_ROW_LANES; i++) begin : g_wgt
-    wire [NPU_OPD_W-1:0] pos = tenc_wgt_pos_s1[i*NPU_OPD_W+:NPU_OPD_W];
-    wire [NPU_OPD_W-1:0] neg = tenc_wgt_neg_s1[i*NPU_OPD_W+:NPU_OPD_W];
+    wire [NPU_OPD_W-1:0] pos = tenc_wgt_pos[i*NPU_OPD_W+:NPU_OPD_W];
+    wire [NPU_OPD_W-1:0] neg = tenc_wgt_neg[i*NPU_OPD_W+:NPU_OPD_W];
     wire [NPU_OPD_W-1:0] digits = pos | neg;
     a_sum :
     assert property (@(posedge clk) disable iff (!rst_n) chk_loaded |-> digit_value(
@@ -189,8 +193,12 @@ module wf_tenc_chk (
       post_drain_ack |-> tenc_credit != 2'd0);
   a_credit_rule :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
-      tenc_start && tenc_last_s1 |->
-      tenc_credit - 2'(!tenc_first_s1) - 2'(post_drain_ack) == 2'd0);
+      tenc_start && tenc_last_s1 |-> tenc_credit - 2'(!tenc_first_s1) == 2'd0);
+
+  // The decision registered a cycle ahead holds in the cycle it starts
+  a_start_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      tenc_start |-> tenc_sched_done && tenc_engine_free);
 
   // Count term pairs per PE lane and compare on each step's last cycle
   int chk_act_terms[NPU_COL_LANES];
@@ -226,10 +234,10 @@ module wf_tenc_chk (
     if (tenc_start) begin
       for (int i = 0; i < NPU_COL_LANES; i++)
       chk_act_terms[i] = $countones(
-          tenc_act_pos_s1[i*NPU_OPD_W+:NPU_OPD_W] | tenc_act_neg_s1[i*NPU_OPD_W+:NPU_OPD_W]);
+          tenc_act_pos[i*NPU_OPD_W+:NPU_OPD_W] | tenc_act_neg[i*NPU_OPD_W+:NPU_OPD_W]);
       for (int i = 0; i < NPU_ROW_LANES; i++)
       chk_wgt_terms[i] = $countones(
-          tenc_wgt_pos_s1[i*NPU_OPD_W+:NPU_OPD_W] | tenc_wgt_neg_s1[i*NPU_OPD_W+:NPU_OPD_W]);
+          tenc_wgt_pos[i*NPU_OPD_W+:NPU_OPD_W] | tenc_wgt_neg[i*NPU_OPD_W+:NPU_OPD_W]);
     end
   end
 

@@ -7,7 +7,6 @@ module wf_tenc_ser_chk #(
     input logic        rst_n,
     input logic        ser_clear,
     input logic        ser_load,
-    input logic        ser_go,
     input logic        ser_period,
     input logic        ser_tick,
     input logic        ser_stop,
@@ -29,7 +28,7 @@ module wf_tenc_ser_chk #(
       chk_signs  <= '0;
       chk_issued <= '0;
     end else if (ser_load) begin
-      chk_digits <= (ser_pos | ser_neg) & {16{ser_go}};
+      chk_digits <= ser_pos | ser_neg;
       chk_signs  <= ser_neg;
       chk_issued <= '0;
     end else if (REPEAT != 0) begin

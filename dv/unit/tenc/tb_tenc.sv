@@ -494,8 +494,7 @@ module tb_tenc;
         pending.push_back(drive_set);
       end
 
-      // Work out whether the next cycle must start a step
-      if (post_drain_ack) acks_seen++;
+      // Work out whether the next cycle must start a step, counting acknowledges from earlier cycles
       begin
         automatic bit free = !stepping || step_cycle == ref_len;
         automatic bit ready = pending.size() != 0 && pending[0].accept_cycle <= cycle - START_DELAY;
@@ -507,6 +506,7 @@ module tb_tenc;
         expect_start = !cmd_clear && free && ready && credit;
         expect_wait  = !cmd_clear && free && ready && !credit;
       end
+      if (post_drain_ack) acks_seen++;
 
       // Drop everything in flight on a clear
       if (cmd_clear) begin
