@@ -150,21 +150,21 @@ module wf_tenc (
   genvar ln;
   genvar slot;
 
-  // Count nonzero digits with an adder tree (a NAF has at most 8 of 16)
+  // Count nonzero digits by pairs, because a NAF never has two adjacent digits
   function automatic [TENC_CNT_W-1:0] term_count;
     input [NPU_OPD_W-1:0] digits;
-    reg [NPU_OPD_W-1:0] pairs;
-    reg [NPU_OPD_W*3/4-1:0] quads;
-    reg [NPU_OPD_W/2-1:0] octets;
+    reg [NPU_OPD_W/2-1:0] present;
+    reg [NPU_OPD_W/2-1:0] pairs;
+    reg [NPU_OPD_W*3/8-1:0] quads;
     integer item;
     begin
       for (item = 0; item < NPU_OPD_W / 2; item = item + 1)
-      pairs[item*2+:2] = {1'b0, digits[item*2]} + {1'b0, digits[item*2+1]};
+      present[item] = digits[item*2] | digits[item*2+1];
       for (item = 0; item < NPU_OPD_W / 4; item = item + 1)
-      quads[item*3+:3] = {1'b0, pairs[item*4+:2]} + {1'b0, pairs[item*4+2+:2]};
+      pairs[item*2+:2] = {1'b0, present[item*2]} + {1'b0, present[item*2+1]};
       for (item = 0; item < NPU_OPD_W / 8; item = item + 1)
-      octets[item*4+:4] = {1'b0, quads[item*6+:3]} + {1'b0, quads[item*6+3+:3]};
-      term_count = octets[3:0] + octets[7:4];
+      quads[item*3+:3] = {1'b0, pairs[item*4+:2]} + {1'b0, pairs[item*4+2+:2]};
+      term_count = {1'b0, quads[2:0]} + {1'b0, quads[5:3]};
     end
   endfunction
 

@@ -16,7 +16,7 @@ module wf_tenc_ser_formal (
   // Largest term count, step length and digit position tried
   localparam [3:0] TERMS_MAX = 4'd3;
   localparam [6:0] LEN_MAX = 7'd10;
-  localparam [15:0] DIGITS_USED = 16'h003f;
+  localparam [15:0] DIGITS_USED = 16'hffff;
 
   reg         step;
   reg   [6:0] step_left;
@@ -39,11 +39,13 @@ module wf_tenc_ser_formal (
   always @(posedge clk) formal_init <= 1'b0;
   always @(*) if (formal_init) assume (!rst_n);
 
-  // Keep operands and counts small and consistent with the lane maxima
+  // Keep operands in non-adjacent form, and counts small and consistent with the lane maxima
   always @(*) begin
     assume (((col_pos | col_neg | row_pos | row_neg) & ~DIGITS_USED) == 16'd0);
     assume ((col_pos & col_neg) == 16'd0);
     assume ((row_pos & row_neg) == 16'd0);
+    assume (((col_pos | col_neg) & ((col_pos | col_neg) >> 1)) == 16'd0);
+    assume (((row_pos | row_neg) & ((row_pos | row_neg) >> 1)) == 16'd0);
     assume ($countones(col_pos | col_neg) <= act_max);
     assume ($countones(row_pos | row_neg) <= wgt_max);
     assume (act_max <= TERMS_MAX && wgt_max <= TERMS_MAX);
