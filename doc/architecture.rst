@@ -160,15 +160,24 @@ zero. ``opf_set_lmin`` is the minimum step length of the specification's
 table. ``opf_set_first`` and ``opf_set_last`` mark the first and last set of
 a pass, and ``opf_set_acc`` selects the accumulator.
 
-The term encoder recodes a set in one stage and computes the schedule in the
-next, so it accepts a new set while the previous one is stepping and steps
+The term encoder holds a set in stage 1 as the operand fetch sent it,
+recodes it behind that register and computes the schedule in three further
+stages, so it accepts a new set while the previous one is stepping and steps
 run back to back. For lane ``l``, ``A_l`` is the largest activation term
 count over the 8 columns and ``W_l`` the largest weight term count over the
 8 rows. The step lasts ``L = max(Lmin, max_l A_l x W_l)`` cycles. The column
 serializer of lane ``l`` presents activation term ``i`` during period ``i``
 (``W_l`` cycles), and the row serializer issues its weight terms in the first
 cycles of every period. A serializer with no term drives valid low and holds
-its sign and exponent.
+its sign and exponent. A NAF never has two adjacent nonzero digits, so a
+serializer keeps its digit set as 8 bit pairs (a present, a position and a
+sign bit each) and searches the pairs for the next term.
+
+The decision to start a step is made one cycle ahead from the state that the
+current cycle leaves behind, and is registered. Each lane keeps its own copy
+of the decision and its own registered period, tick and stop controls for its
+16 serializers, so no serializer enable passes through logic in the cycle in
+which it acts.
 
 The term buses and the cycle controls (``tenc_cyc_valid``, ``tenc_cyc_acc``,
 ``tenc_cyc_flush``, ``tenc_cyc_last``, ``tenc_row_mask``, ``tenc_col_mask``)
@@ -196,7 +205,9 @@ PE row ``r``, column ``c``, accumulator ``a`` is at bits
 by the post-processor, and starts the last step of a pass only once every
 earlier pass has been acknowledged. The drain registers are therefore free
 when the pass's final sums reach them, and the post-processor has the whole
-of the next pass, but its last step, to take the previous one.
+of the next pass, but its last step, to take the previous one. Because the
+start is decided a cycle ahead, a last step that waits for
+``post_drain_ack`` starts in the cycle after the acknowledge.
 
 The post-processor takes pass records in order, matches each with the next
 drain, processes the valid pixels at one pixel of 8 channels per cycle, and

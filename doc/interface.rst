@@ -507,7 +507,8 @@ run back to back. The post-processor handles one pixel of 8 channels per
 cycle (two cycles with OUT16), so a pass needs as many cycles as it has valid
 convolution outputs (before pooling). The
 array holds the last step of a pass until the post-processor has taken every
-earlier pass. DMA traffic is modelled as bursts of up to 16 beats
+earlier pass, and a held last step starts in the cycle after the
+acknowledge. DMA traffic is modelled as bursts of up to 16 beats
 with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
 latency, and the ready rate of the memory. A stored layer keeps the write
 channel ahead only if each row tile computes for at least as long as its

@@ -132,6 +132,7 @@ module wf_tenc (
   reg                                    tenc_pass_end;
   reg     [           TENC_CREDIT_W-1:0] tenc_credit;
   wire                                   tenc_accept;
+  wire                                   tenc_take;
   wire                                   tenc_sched_done;
   wire                                   tenc_engine_free;
   wire                                   tenc_start;
@@ -247,9 +248,13 @@ module wf_tenc (
   assign tenc_set_ready = !cmd_clear && (!tenc_valid_s1 || tenc_start_due);
   assign tenc_accept = opf_set_valid && tenc_set_ready;
 
-  // Hold the operands as sent, keeping the weights in place for a reused set
+  // Hold the operands as sent, keeping the weights in place for a reused set.
+  // The payload enable leaves out the clear, which only has to empty stage 1,
+  // so that the clear input does not reach the 4,096 operand flops.
+  assign tenc_take = opf_set_valid && (!tenc_valid_s1 || tenc_start_due);
+
   always @(posedge clk) begin
-    if (tenc_accept) begin
+    if (tenc_take) begin
       tenc_act_s1      <= opf_set_act;
       tenc_lmin_s1     <= opf_set_lmin;
       tenc_acc_s1      <= opf_set_acc;
@@ -259,7 +264,7 @@ module wf_tenc (
       tenc_col_mask_s1 <= opf_set_col_mask;
       tenc_tag_s1      <= opf_set_tag;
     end
-    if (tenc_accept && !opf_set_wgt_reuse) tenc_wgt_s1 <= opf_set_wgt;
+    if (tenc_take && !opf_set_wgt_reuse) tenc_wgt_s1 <= opf_set_wgt;
   end
 
   // Track stage 1 and the age of its schedule

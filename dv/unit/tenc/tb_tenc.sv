@@ -650,6 +650,23 @@ module tb_tenc;
       @(negedge clk);
       if (tenc_cyc_valid || tenc_set_ready !== 1'b1) fail("encoder not idle after clear");
     end
+
+    // Clear in the cycle a registered start is due, so the lanes load while the clear wins
+    $display("[tb_tenc] clear as a step is due to start");
+    repeat (3) begin
+      send(make_set(0, 1, 1, 0));
+      idle(0);
+      while (!u_dut.tenc_start_due) @(negedge clk);
+      cmd_clear = 1'b1;
+      @(negedge clk);
+      cmd_clear = 1'b0;
+      if (tenc_cyc_valid || tenc_col_valid != '0 || tenc_row_valid != '0)
+        fail("clear let a due step start");
+      repeat (10) begin
+        @(negedge clk);
+        if (tenc_cyc_valid || tenc_set_ready !== 1'b1) fail("encoder not idle after clear");
+      end
+    end
     ack_min  = 1;
     ack_span = 40;
     send_passes(20, 4);
