@@ -494,8 +494,7 @@ module tb_tenc;
         pending.push_back(drive_set);
       end
 
-      // Work out whether the next cycle must start a step
-      if (post_drain_ack) acks_seen++;
+      // Work out whether the next cycle must start a step, counting acknowledges from earlier cycles
       begin
         automatic bit free = !stepping || step_cycle == ref_len;
         automatic bit ready = pending.size() != 0 && pending[0].accept_cycle <= cycle - START_DELAY;
@@ -507,6 +506,7 @@ module tb_tenc;
         expect_start = !cmd_clear && free && ready && credit;
         expect_wait  = !cmd_clear && free && ready && !credit;
       end
+      if (post_drain_ack) acks_seen++;
 
       // Drop everything in flight on a clear
       if (cmd_clear) begin
@@ -649,6 +649,23 @@ module tb_tenc;
     repeat (10) begin
       @(negedge clk);
       if (tenc_cyc_valid || tenc_set_ready !== 1'b1) fail("encoder not idle after clear");
+    end
+
+    // Clear in the cycle a registered start is due, so the lanes load while the clear wins
+    $display("[tb_tenc] clear as a step is due to start");
+    repeat (3) begin
+      send(make_set(0, 1, 1, 0));
+      idle(0);
+      while (!u_dut.tenc_start_due) @(negedge clk);
+      cmd_clear = 1'b1;
+      @(negedge clk);
+      cmd_clear = 1'b0;
+      if (tenc_cyc_valid || tenc_col_valid != '0 || tenc_row_valid != '0)
+        fail("clear let a due step start");
+      repeat (10) begin
+        @(negedge clk);
+        if (tenc_cyc_valid || tenc_set_ready !== 1'b1) fail("encoder not idle after clear");
+      end
     end
     ack_min  = 1;
     ack_span = 40;
