@@ -98,10 +98,11 @@ targets:
 
 # Synthesize with ORFS and time the netlist with OpenSTA
 SYNTH_TOP ?= wf_npu_top
+SYNTH_CORES ?= 4
 STA ?= sta
 SYNTH_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(SYNTH_TOP) \
-  WORK_HOME=$(BUILD)/synth
+  WORK_HOME=$(BUILD)/synth NUM_CORES=$(SYNTH_CORES)
 
 .PHONY: synth
 synth:
@@ -111,6 +112,24 @@ synth:
 	@echo "synth: OpenSTA at the slow and fast corners"
 	cd $(BUILD)/synth && $(SYNTH_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(JOBS)"
+
+# Lay out one unit with the stock ORFS flow and check its reports
+PNR_TOP ?= wf_pe
+PNR_CORES ?= 4
+PNR_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(PNR_TOP) \
+  WORK_HOME=$(BUILD)/pnr NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-check
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@echo "pnr: ORFS on $(PNR_TOP), log in $(BUILD)/pnr/logs"
+	cd $(BUILD)/pnr && TMPDIR=/tmp TERM=dumb $(PNR_ORFS) finish
+	$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr/reports/ihp-sg13g2/$(PNR_TOP)/base \
+	  $(BUILD)/pnr/logs/ihp-sg13g2/$(PNR_TOP)/base
 
 # Line, branch and cover point coverage over the CI list and the unit testbenches
 .PHONY: coverage coverage-tb

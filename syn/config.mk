@@ -1,4 +1,4 @@
-# Wilberforce-NPU synthesis setup
+# Wilberforce-NPU synthesis and layout setup
 
 WF_TOP ?= wf_npu_top
 export DESIGN_NAME = $(WF_TOP)
@@ -16,8 +16,13 @@ export VERILOG_INCLUDE_DIRS = $(WF_ROOT)/rtl/include
 export VERILOG_DEFINES = -D WF_ASIC
 export SDC_FILE = $(WF_SYN_DIR)/constraint.sdc
 
-# Run Yosys with the slang frontend
-export SYNTH_HDL_FRONTEND = slang
+# Keep the units and the PE as modules, so that each is mapped once. The
+# Verilog frontend of Yosys is used because slang gives every instance a
+# module of its own, which would map the 64 PEs one by one.
+export SYNTH_HDL_FRONTEND =
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = wf_pe wf_pe_array wf_regs wf_cmd wf_dma wf_spad \
+                            wf_opf wf_tenc wf_post wf_pwr
 
 # Skip the generic ABC pass in the coarse script, because it turns the
 # Kogge-Stone adders back into slow ripple chains.
@@ -43,3 +48,10 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(WF_SRAMS),$(WF_SRAM_DIR)/lib/$(m)_fa
 # Set up corners and repair margins
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.1
+
+# Floorplan of a unit layout. The core stays above 100 um on a side for the
+# power ring.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
