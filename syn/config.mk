@@ -16,13 +16,18 @@ export VERILOG_INCLUDE_DIRS = $(WF_ROOT)/rtl/include
 export VERILOG_DEFINES = -D WF_ASIC
 export SDC_FILE = $(WF_SYN_DIR)/constraint.sdc
 
-# Keep the units and the PE as modules, so that each is mapped once. The
-# Verilog frontend of Yosys is used because slang gives every instance a
-# module of its own, which would map the 64 PEs one by one.
+# Keep the units and the PE as modules, so that each is mapped once and the
+# 64 PEs share one netlist. The Verilog frontend of Yosys is used because
+# slang gives every instance a module of its own. The size threshold is set
+# out of reach so that only the listed modules are kept and everything below
+# them is flattened into its unit.
 export SYNTH_HDL_FRONTEND =
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_KEEP_MODULES = wf_pe wf_pe_array wf_regs wf_cmd wf_dma wf_spad \
-                            wf_opf wf_tenc wf_post wf_pwr
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+WF_KEEP_wf_npu_top = wf_pe_array wf_pe wf_regs wf_cmd wf_dma wf_spad wf_opf \
+                     wf_tenc wf_post wf_pwr
+WF_KEEP_wf_pe_array = wf_pe
+export SYNTH_KEEP_MODULES = $(WF_KEEP_$(WF_TOP))
 
 # Skip the generic ABC pass in the coarse script, because it turns the
 # Kogge-Stone adders back into slow ripple chains.
