@@ -131,6 +131,39 @@ pnr-check:
 	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr/reports/ihp-sg13g2/$(PNR_TOP)/base \
 	  $(BUILD)/pnr/logs/ihp-sg13g2/$(PNR_TOP)/base
 
+# Simulate the laid-out unit: Icarus from unknown state with the IHP cell
+# models, then one top-level case with the netlist in place of its RTL
+IHP_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+GATE_NETLIST ?= $(BUILD)/pnr/results/ihp-sg13g2/$(PNR_TOP)/base/6_final.v
+GATE_CASE ?= conv3x3_s1_pad1_int8
+GATE := $(BUILD)/gate
+
+.PHONY: gate gate-reset gate-top
+gate: gate-reset gate-top
+
+gate-reset:
+	@mkdir -p $(GATE)
+	@echo "gate: Icarus reset test of $(GATE_NETLIST)"
+	iverilog -g2005 -gno-specify -o $(GATE)/reset.vvp -s tb_pe_reset \
+	  $(IHP_CELLS)/verilog/sg13g2_udp.v $(IHP_CELLS)/verilog/sg13g2_stdcell.v \
+	  $(GATE_NETLIST) dv/gate/tb_pe_reset.v
+	vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
+	@grep -q "TEST PASSED" $(GATE)/reset.log
+
+gate-top:
+	@mkdir -p $(GATE)/tb
+	@echo "gate: flattening $(GATE_NETLIST) onto Liberty cell functions"
+	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func \
+	  $(IHP_CELLS)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; read_verilog $(GATE_NETLIST); \
+	  hierarchy -top $(PNR_TOP); flatten; write_verilog -noattr $(GATE)/$(PNR_TOP).v"
+	grep -v "rtl/$(PNR_TOP)\.v" rtl/sim.f > $(GATE)/sim.f
+	grep -v "$(PNR_TOP)_chk" dv/checkers/checkers.f > $(GATE)/checkers.f
+	@echo "gate: building the top-level testbench"
+	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(GATE)/tb -f $(GATE)/sim.f \
+	  $(GATE)/$(PNR_TOP).v -f $(GATE)/checkers.f -f dv/tb/tb.f -o sim > $(GATE)/tb/build.log 2>&1 \
+	  || (tail -30 $(GATE)/tb/build.log; exit 1)
+	$(PYTHON) dv/run_tests.py --sim $(GATE)/tb/sim --build $(GATE)/cases $(GATE_CASE)
+
 # Line, branch and cover point coverage over the CI list and the unit testbenches
 .PHONY: coverage coverage-tb
 COVERAGE := $(BUILD)/coverage

@@ -5,6 +5,7 @@ set netlist $::env(RESULTS_DIR)/1_2_yosys.v
 set reports $::env(REPORTS_DIR)
 set path_count 10
 set list_count 200
+set unit_path_count 5
 
 # Nets above this fanout are timed as if buffered. Each tree level is a buf_4
 # driving eight loads (0.16 ns at the slow corner without wire, rounded up to
@@ -43,37 +44,86 @@ set sta_recovery_removal_checks_enabled 0
 puts "sta: checking constraints"
 check_setup -verbose
 
-# Count cells and area
-set cell_count 0
-set macro_count 0
-set cell_area 0.0
-set macro_area 0.0
-foreach inst [get_cells *] {
-  set lib_cell [get_property $inst liberty_cell]
-  set area [get_property $lib_cell area]
-  if {[string match "RM_IHPSG13_*" [get_name $lib_cell]]} {
-    incr macro_count
-    set macro_area [expr {$macro_area + $area}]
-  } else {
-    incr cell_count
-    set cell_area [expr {$cell_area + $area}]
+# Return the unit that owns an instance, the first level below the top. A
+# kept module is entered with a slash and a flattened one with a dot in the
+# escaped name.
+proc path_unit {name} {
+  set cut [string first "/" $name]
+  set dot [string first "." $name]
+  if {$cut < 0 || ($dot >= 0 && $dot < $cut)} {
+    set cut $dot
   }
+  if {$cut < 0} {
+    return "(top)"
+  }
+  return [string range $name 0 [expr {$cut - 1}]]
 }
 
-# Return the instance path of a pin
+# Return the instance path of a pin, empty for a port
 proc pin_instance {pin} {
   set name [get_full_name $pin]
   return [string range $name 0 [expr {[string last "/" $name] - 1}]]
 }
 
-# Return the unit instance that owns a pin
 proc pin_unit {pin} {
-  set name [pin_instance $pin]
-  set dot [string first "." $name]
-  if {$dot < 0} {
-    return "(top)"
+  return [path_unit [pin_instance $pin]]
+}
+
+# Count cells, flops and area per unit
+puts "sta: counting cells"
+set units [list "TOTAL"]
+proc add_cell {unit kind area} {
+  upvar totals totals units units
+  if {![info exists totals($unit,cells)]} {
+    lappend units $unit
+    foreach field {cells flops area macros macro_area} {
+      set totals($unit,$field) 0
+    }
   }
-  return [string range $name 0 [expr {$dot - 1}]]
+  foreach key [list $unit "TOTAL"] {
+    if {$kind eq "macro"} {
+      incr totals($key,macros)
+      set totals($key,macro_area) [expr {$totals($key,macro_area) + $area}]
+    } else {
+      incr totals($key,cells)
+      set totals($key,area) [expr {$totals($key,area) + $area}]
+      if {$kind eq "flop"} {
+        incr totals($key,flops)
+      }
+    }
+  }
+}
+foreach field {cells flops area macros macro_area} {
+  set totals(TOTAL,$field) 0
+}
+
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
+  set lib_cell [get_property $inst liberty_cell]
+  set cell_name [get_name $lib_cell]
+  set kind logic
+  if {[string match "RM_IHPSG13_*" $cell_name]} {
+    set kind macro
+  } elseif {[string match "sg13g2_*df*" $cell_name]} {
+    set kind flop
+  }
+  add_cell [path_unit [get_full_name $inst]] $kind [get_property $lib_cell area]
+}
+
+# Sort the timing endpoints by unit
+set unit_ends {}
+set unit_slack {}
+foreach pin [sta::endpoints] {
+  dict lappend unit_ends [pin_unit $pin] $pin
+}
+foreach unit [dict keys $unit_ends] {
+  if {![info exists totals($unit,cells)]} {
+    add_cell $unit none 0
+    incr totals($unit,cells) -1
+    incr totals(TOTAL,cells) -1
+  }
 }
 
 # Count logic cells and buffers between launch and capture
@@ -130,9 +180,42 @@ proc time_view {name count} {
   return [list $setup_table $hold_table]
 }
 
+# Return the worst path end into a set of pins, or an empty string
+proc worst_end {pins delay corner} {
+  set worst ""
+  foreach path_end [find_timing_paths -to $pins -path_delay $delay -corner $corner \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    if {$worst eq "" || [get_property $path_end slack] < [get_property $worst slack]} {
+      set worst $path_end
+    }
+  }
+  return $worst
+}
+
+# Time setup at slow and hold at fast into each unit, and list its worst paths
+proc time_units {view count} {
+  upvar unit_ends unit_ends unit_slack unit_slack
+  set tables {}
+  dict for {unit pins} $unit_ends {
+    foreach {delay corner check} {max slow setup min fast hold} {
+      set path_end [worst_end $pins $delay $corner]
+      if {$path_end eq ""} {
+        dict set unit_slack $unit $view $check "-"
+        continue
+      }
+      dict set unit_slack $unit $view $check [format "%.3f" [get_property $path_end slack]]
+      lappend tables [path_table "Worst $check paths into $unit, $view" \
+        [find_timing_paths -to $pins -path_delay $delay -corner $corner \
+          -group_path_count $count -endpoint_path_count 1 -sort_by_slack]]
+    }
+  }
+  return [join $tables "\n"]
+}
+
 # Time the netlist as synthesized
 puts "sta: timing the netlist as synthesized"
 set raw_tables [time_view "as synthesized" $path_count]
+set raw_unit_tables [time_units "as synthesized" $unit_path_count]
 report_checks -path_delay max -corner slow -group_path_count $path_count \
   -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 \
   > $reports/sta_setup_slow.rpt
@@ -173,6 +256,7 @@ foreach {pin_name fanout} $high_fanout {
 puts "sta: $tree_count nets estimated as buffer trees"
 
 set tree_tables [time_view "fanout buffered" $path_count]
+set tree_unit_tables [time_units "fanout buffered" $unit_path_count]
 report_checks -path_delay max -corner slow -group_path_count $path_count \
   -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 \
   > $reports/sta_setup_slow_buffered.rpt
@@ -181,19 +265,53 @@ set list_file [open $reports/sta_paths_buffered.txt w]
 puts $list_file [join $list_tables "\n"]
 close $list_file
 
+# Write the worst paths of every unit
+set unit_file [open $reports/sta_unit_paths.txt w]
+puts $unit_file $raw_unit_tables
+puts $unit_file $tree_unit_tables
+close $unit_file
+
 # Print the summary
 puts ""
 puts "Synthesis and timing summary ($top, no wire load)"
-puts [format "  %-44s %12d" "standard cells" $cell_count]
-puts [format "  %-44s %12.0f" "standard cell area (um2)" $cell_area]
-puts [format "  %-44s %12d" "SRAM macros" $macro_count]
-puts [format "  %-44s %12.0f" "SRAM macro area (um2)" $macro_area]
+puts [format "  %-44s %12d" "standard cells" $totals(TOTAL,cells)]
+puts [format "  %-44s %12d" "flops" $totals(TOTAL,flops)]
+puts [format "  %-44s %12.0f" "standard cell area (um2)" $totals(TOTAL,area)]
+puts [format "  %-44s %12d" "SRAM macros" $totals(TOTAL,macros)]
+puts [format "  %-44s %12.0f" "SRAM macro area (um2)" $totals(TOTAL,macro_area)]
 puts [format "  %-44s %12d" "nets above fanout $fanout_limit" $tree_count]
 foreach view {"as synthesized" "fanout buffered"} {
   puts [format "  %-44s %12.3f" "worst setup slack, slow, $view (ns)" $setup_slack($view)]
   puts [format "  %-44s %12.3f" "setup TNS, slow, $view (ns)" $setup_tns($view)]
   puts [format "  %-44s %12.3f" "worst hold slack, fast, $view (ns)" $hold_slack($view)]
   puts [format "  %-44s %12.3f" "hold TNS, fast, $view (ns)" $hold_tns($view)]
+}
+
+# Print the unit table, slacks by endpoint unit
+puts ""
+puts "Units (setup at slow, hold at fast, ns; raw = as synthesized, buf = fanout buffered)"
+puts [format "  %-14s %9s %8s %11s %6s %11s %8s %8s %8s %8s" \
+  "unit" "cells" "flops" "area um2" "SRAMs" "SRAM um2" \
+  "setup" "hold" "setup" "hold"]
+puts [format "  %-14s %9s %8s %11s %6s %11s %8s %8s %8s %8s" \
+  "" "" "" "" "" "" "raw" "raw" "buf" "buf"]
+foreach unit [lsort $units] {
+  set slacks {}
+  foreach view {"as synthesized" "fanout buffered"} {
+    foreach check {setup hold} {
+      if {[dict exists $unit_slack $unit $view $check]} {
+        lappend slacks [dict get $unit_slack $unit $view $check]
+      } elseif {$unit eq "TOTAL"} {
+        set value [expr {$check eq "setup" ? $setup_slack($view) : $hold_slack($view)}]
+        lappend slacks [format "%.3f" $value]
+      } else {
+        lappend slacks "-"
+      }
+    }
+  }
+  puts [format "  %-14s %9d %8d %11.0f %6d %11.0f %8s %8s %8s %8s" $unit \
+    $totals($unit,cells) $totals($unit,flops) $totals($unit,area) \
+    $totals($unit,macros) $totals($unit,macro_area) {*}$slacks]
 }
 
 puts [join $raw_tables "\n"]
