@@ -146,7 +146,8 @@ gate-reset:
 	@echo "gate: Icarus reset test of $(GATE_NETLIST)"
 	iverilog -g2005 -gno-specify -o $(GATE)/reset.vvp -s tb_pe_reset \
 	  $(IHP_CELLS)/verilog/sg13g2_udp.v $(IHP_CELLS)/verilog/sg13g2_stdcell.v \
-	  $(GATE_NETLIST) dv/gate/tb_pe_reset.v
+	  $(GATE_NETLIST) dv/gate/tb_pe_reset.v > $(GATE)/reset_build.log 2>&1 \
+	  || (grep -v "sorry: ifnone" $(GATE)/reset_build.log; exit 1)
 	vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
 	@grep -q "TEST PASSED" $(GATE)/reset.log
 

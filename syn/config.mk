@@ -16,18 +16,17 @@ export VERILOG_INCLUDE_DIRS = $(WF_ROOT)/rtl/include
 export VERILOG_DEFINES = -D WF_ASIC
 export SDC_FILE = $(WF_SYN_DIR)/constraint.sdc
 
-# Keep the units and the PE as modules, so that each is mapped once and the
-# 64 PEs share one netlist. The Verilog frontend of Yosys is used because
-# slang gives every instance a module of its own. The size threshold is set
-# out of reach so that only the listed modules are kept and everything below
-# them is flattened into its unit.
+# Synthesize with the Verilog frontend of Yosys, because slang gives every
+# instance a module of its own and the 64 PEs would be mapped one by one.
 export SYNTH_HDL_FRONTEND =
 export SYNTH_HIERARCHICAL = 1
+
+# Keep every module of the whole block and of the PE array, so that each
+# distinct module is mapped once and ABC never sees more than one unit. A
+# unit on its own is flattened by a size threshold that nothing reaches.
+ifeq ($(filter $(WF_TOP),wf_npu_top wf_pe_array),)
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-WF_KEEP_wf_npu_top = wf_pe_array wf_pe wf_regs wf_cmd wf_dma wf_spad wf_opf \
-                     wf_tenc wf_post wf_pwr
-WF_KEEP_wf_pe_array = wf_pe
-export SYNTH_KEEP_MODULES = $(WF_KEEP_$(WF_TOP))
+endif
 
 # Skip the generic ABC pass in the coarse script, because it turns the
 # Kogge-Stone adders back into slow ripple chains.

@@ -7,10 +7,11 @@ module tb_pe_reset;
   localparam integer LANES = 16;
   localparam integer EXP_W = 4;
   localparam integer DRAIN_W = 64;
-  localparam integer RESET_CYCLES = 4;
+  localparam real RESET_TIME = 40.0;
   localparam integer IDLE_CYCLES = 8;
 
   reg clk;
+  reg clk_run;
   reg rst_n;
   reg cmd_clear;
   reg [LANES-1:0] tenc_col_valid;
@@ -51,9 +52,12 @@ module tb_pe_reset;
       .pe_drain_next (pe_drain_next)
   );
 
-  // Run the 80 MHz clock
-  initial clk = 1'b0;
-  always #6.25 clk = ~clk;
+  // Run the 80 MHz clock once reset is released
+  initial begin
+    clk = 1'b0;
+    clk_run = 1'b0;
+  end
+  always #6.25 clk = clk_run & ~clk;
 
   initial begin
     errors = 0;
@@ -72,12 +76,18 @@ module tb_pe_reset;
     tenc_row_sign = {LANES{1'bx}};
     tenc_col_exp = {LANES * EXP_W{1'bx}};
     tenc_row_exp = {LANES * EXP_W{1'bx}};
-    $display("gate reset: holding reset for %0d cycles from unknown state", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
+    // Keep the clock stopped so that only the reset clears the state
+    $display("gate reset: holding reset for %0.1f ns from unknown state", RESET_TIME);
+    #(RESET_TIME);
+    if (pe_clk_en !== 1'b0) begin
+      $display("gate reset: pe_clk_en is %b in reset, expected 0", pe_clk_en);
+      errors = errors + 1;
+    end
 
-    // Release reset away from the clock edge
-    @(negedge clk);
+    // Release reset, then start the clock
     rst_n = 1'b1;
+    #1.0;
+    clk_run = 1'b1;
     $display("gate reset: reset released");
 
     // Check the clock request on every idle cycle
