@@ -23,9 +23,10 @@ the repository:
 
    make synth BUILD=/path/to/build
 
-The flow writes its results, logs and reports below ``BUILD/synth``.
-Synthesis of the whole design takes more than an hour, so you can
-synthesize a single unit instead by naming it as the top:
+The flow writes its results, logs and reports below ``BUILD/synth``. Yosys
+takes about 30 minutes for the whole design on a shared 8-core machine, and
+the timing script about WHOLE_STA minutes more. You can also synthesize a
+single unit by naming it as the top:
 
 .. code-block:: sh
 
@@ -33,17 +34,18 @@ synthesize a single unit instead by naming it as the top:
 
 A unit is synthesized with the same configuration and constraints as the
 whole design. Its ports are timed against the same 30 % and 5 % budgets, which
-is a rough stand-in for the neighbouring units.
+is a rough stand-in for the neighbouring units. ``SYNTH_CORES`` sets the
+``NUM_CORES`` of the flow (4 by default).
 
-What the target does
---------------------
+How the run is set up
+---------------------
 
 ``make synth`` runs two steps in the build folder.
 
-1. ORFS ``synth`` runs Yosys with the slang frontend and writes the netlist
-   ``1_2_yosys.v`` and the database ``1_synth.odb``.
+1. ORFS ``synth`` runs Yosys and writes the netlist ``1_2_yosys.v`` and the
+   database ``1_synth.odb``.
 2. OpenSTA runs ``syn/sta.tcl`` on that netlist at the slow and fast corners
-   and prints the summary and the worst paths.
+   and prints the summary, the unit table and the worst paths.
 
 ====================== =====================================================
 File                   Contents
@@ -51,7 +53,24 @@ File                   Contents
 ``syn/config.mk``      ORFS design configuration for ``ihp-sg13g2``
 ``syn/constraint.sdc`` clock, IO delays and timing exceptions
 ``syn/sta.tcl``        OpenSTA script for the synthesized netlist
+``syn/pnr_check.py``   pass or fail check on the layout reports
 ====================== =====================================================
+
+Yosys reads the sources with its own Verilog frontend
+(``SYNTH_HDL_FRONTEND`` is empty). The slang frontend gives every instance a
+module of its own, for example one ``wf_addtree`` per PE, so the 64 PEs would
+be mapped 64 times and the whole design would reach ABC as one flat netlist
+of about 1.7 million cells. That run was stopped in ABC mapping after about
+two hours.
+
+``SYNTH_HIERARCHICAL`` is set, and for ``wf_npu_top`` and ``wf_pe_array`` no
+size threshold is given, so ORFS keeps every module of the design. Each
+distinct module is mapped once by ABC, one module at a time, and the PE
+netlist is shared by all 64 instances. The netlist keeps the hierarchy, and
+the timing script walks it by instance path. Logic is not optimized across a
+module boundary, so a constant on a port of a module is not propagated into
+it. For any other top, ``SYNTH_MINIMUM_KEEP_SIZE`` is set out of reach and
+the unit is flattened, as in the layout.
 
 The configuration sets ``SYNTH_ARGS`` to ``-noabc``. Without it the generic
 ABC pass inside the Yosys ``synth`` command maps the Kogge-Stone adders back
@@ -73,12 +92,15 @@ Constraint         Value     Applies to
 clock period       12.5 ns   port ``clk`` (80 MHz)
 max IO delay       3.75 ns   every input and output port (30 %)
 min IO delay       0.625 ns  every input and output port (5 %)
-false path         none      from port ``rst_n``
+false path         none      from port ``rst_n``, top ``wf_npu_top`` only
 ================== ========= ==============================================
 
-The reset input ``rst_n`` is asynchronous and enters through
-``wf_reset_sync``. Its paths are false because reset nets are not buffered
-before placement, and only data pins are timed until then.
+The false path is the only timing exception. The reset input of
+``wf_npu_top`` is asynchronous and only enters ``wf_reset_sync``, whose two
+flops take care of metastability, so no path from it can be timed against
+``clk``. A unit's ``rst_n`` comes from that synchronizer, so in a unit run it
+is an ordinary input with both IO delays, and the layout checks its recovery
+and removal.
 
 Timing analysis
 ---------------
@@ -101,14 +123,23 @@ views.
   0.2 ns per level, and a slew of 0.1 ns at its loads. This view shows the
   logic depth of each pipeline stage and is the one to use for RTL changes.
 
-The script prints the summary and, for each view, the ten worst setup paths
-at the slow corner and the ten worst hold paths at the fast corner. Each
-path is listed with its slack, its logic depth, the number of buffers on it,
-the units of its start and end point, and both pins. The logic depth counts
-the cells on the path other than ``sg13g2_buf_*``. Buffers are counted apart
-because the ABC speed script distributes some high-fanout enables through
-long chains of buffers with two loads each, which the flow replaces with
-trees after placement.
+The script prints the summary of the whole design and a table with one row
+per unit, the first level of instances below the top. A unit's row gives
+its cells, flops, standard-cell area, SRAM macros and their area, and the
+worst setup and hold slack of the paths that end in the unit, in both views.
+A path that ends at an output port of the top is counted under ``(top)``.
+In a flattened netlist only the flops keep the instance path in their names,
+so the rows of a single-unit run split the flops by submodule and count all
+other cells under ``(top)``.
+
+For each view the script then prints the ten worst setup paths at the slow
+corner and the ten worst hold paths at the fast corner. Each path is listed
+with its slack, its logic depth, the number of buffers on it, the units of
+its start and end point, and both pins. The logic depth counts the cells on
+the path other than ``sg13g2_buf_*``. Buffers are counted apart because the
+ABC speed script distributes some high-fanout enables through long chains
+of buffers with two loads each, which the flow replaces with trees after
+placement.
 
 The script also writes these reports to
 ``BUILD/synth/reports/ihp-sg13g2/SYNTH_TOP/base``:
@@ -122,7 +153,68 @@ Report                            Contents
 ``sta_setup_slow_buffered.rpt``   full setup paths, fanout buffered
 ``sta_paths_buffered.txt``        200 worst setup and hold endpoints,
                                   fanout buffered
+``sta_unit_paths.txt``            five worst setup and hold paths into
+                                  every unit, in both views
 ================================= ===========================================
+
+Layout
+------
+
+The whole design is far too large to lay out here, so the layout is done
+unit by unit, and the unit that is laid out is the PE (``wf_pe``). It is the
+tile that makes up the array and is repeated 64 times, and at about 17,500
+cells it is routed in well under an hour with four cores. A smaller array
+chosen by a define was not used, because the command processor, the DMA, the
+operand fetch and the post-processor do not shrink with the array and keep
+the block above 150,000 cells.
+
+Run the layout from the repository root:
+
+.. code-block:: sh
+
+   make pnr BUILD=/path/to/build
+
+The target runs the stock ORFS flow up to ``finish`` with ``syn/config.mk``
+and ``syn/constraint.sdc`` in ``BUILD/pnr`` and then runs
+``make pnr-check``. ``PNR_TOP`` names another unit and ``PNR_CORES`` sets
+``NUM_CORES`` (4 by default). The floorplan is sized from a core utilization
+of 45 % with a square core and a placement density of 0.60. ORFS repairs
+setup with a margin of 0.1 ns and hold with a margin of 0.2 ns at both
+corners.
+
+``syn/pnr_check.py`` reads the reports of the flow and fails on a missing
+report or section. The layout passes when:
+
+* both the slow and the fast corner were loaded for the final timing,
+* detailed routing completed and every net is routed,
+* the router reports no DRC violation (``5_route_drc.rpt``), and
+* the final report (``6_finish.rpt``, with parasitics extracted from the
+  routing) shows no negative setup or hold slack and no violating endpoint
+  over both corners.
+
+The PE's IO budgets are those of every unit run. Its output
+``pe_drain_next`` is the next value of the accumulators, combinational
+from the inputs ``arr_acc_s4`` and ``arr_last_s4``, so that path carries
+both budgets, 7.5 ns in all, and is the worst path of the layout.
+
+Gate-level simulation
+---------------------
+
+``make gate`` takes the final netlist of the layout (``6_final.v``) through
+two checks.
+
+1. ``gate-reset`` simulates the netlist in Icarus Verilog with the IHP cell
+   models, compiled with ``-gno-specify``. Every flop starts unknown, the
+   operands stay unknown, and reset is asserted with the clock stopped, so
+   that only the asynchronous reset can clear the state. After reset the
+   clock request ``pe_clk_en`` must be known and low on every idle cycle,
+   and the accumulator outputs must read zero.
+2. ``gate-top`` maps the netlist onto the cell functions of the Liberty file
+   with Yosys, flattens it, and builds the top-level testbench in Verilator
+   with this netlist in place of ``rtl/wf_pe.v``. The checker bound into
+   ``wf_pe`` is left out because the netlist has none of its signals. One
+   top-level case (``GATE_CASE``, ``conv3x3_s1_pad1_int8`` by default) is
+   then run and checked against the reference model.
 
 Results
 -------
@@ -130,54 +222,14 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The flat synthesis of ``wf_npu_top`` was stopped in ABC mapping after about
-1 hour 50 minutes on a shared 8-core machine, so its figures are not
-available. The units were synthesized one by one instead. ``wf_pe_array``,
-the largest unit, was stopped in ABC mapping after about 1 hour 45 minutes
-and is missing from the table below. The table was measured on the RTL of
-08:09 UTC, before the post-processor's selects were duplicated.
+WHOLE_RESULTS
 
-Units
-~~~~~
+PE layout
+~~~~~~~~~
 
-Every figure in this table was measured with
-``make synth SYNTH_TOP=<unit>``. Slacks are in ns, setup at the slow corner
-and hold at the fast corner, and the area excludes the SRAM macros.
-
-============= ======== ============ ====== ============ ========== =========
-Unit          Cells    Area (um2)   SRAMs  Setup, as    Setup,     Hold
-                                           synthesized  buffered
-============= ======== ============ ====== ============ ========== =========
-wf_regs       549      10,160       0      3.774        3.774      0.176
-wf_cmd        48,627   692,392      0      3.171        3.171      0.123
-wf_dma        87,237   1,467,925    0      4.862        4.862      0.213
-wf_spad       37,378   772,146      20     3.809        3.809      -0.089
-wf_opf        162,290  2,116,674    0      4.281        4.281      0.200
-wf_tenc       305,926  3,298,630    0      -1.323       -1.490     0.217
-wf_post       158,167  1,818,619    0      -39.918      0.602      0.219
-wf_pwr        24       318          0      8.302        8.302      0.661
-============= ======== ============ ====== ============ ========== =========
-
-The 20 SRAM macros of ``wf_spad`` occupy 3,002,048 um2.
+PNR_RESULTS
 
 Known violations
 ~~~~~~~~~~~~~~~~
 
-The setup failures of ``wf_post`` as synthesized came from flop outputs
-with up to 1,540 loads (``u_seq.seq_row``, ``u_seq.seq_col`` and the pass
-FIFO read pointer). These selects now have one copy per byte of every lane
-and the pass queue is split into 32-bit slices, which brings those nets
-below about 80 loads in a generic synthesis. The pipeline stall is still one
-net of about 5,300 loads. With every large net buffered the unit passes, and
-its tightest stage is the partial product of the requantizer from stage 5
-to stage 6 in ``wf_post_rq`` (``rq_part_high_s6``, 32 logic cells, 0.6 ns of
-slack before wiring).
-
-Every failing path of ``wf_tenc`` starts at the input ``cmd_clear``, which
-gates ``tenc_start`` and ``tenc_set_ready`` combinationally. These paths
-contain 5 logic cells and up to 74 buffers, so the violation is the buffer
-chain on the serializer load enable and not the logic.
-
-The hold violations of ``wf_spad`` are at the ``A_DIN`` pins of the SRAM
-macros, which need 0.39 ns of hold at the fast corner. They are left to the
-hold repair of the flow after clock tree synthesis.
+KNOWN_VIOLATIONS

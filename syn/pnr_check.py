@@ -63,8 +63,11 @@ def main():
     finish = read(f"{reports}/6_finish.rpt")
     setup = number(section(finish, "finish report_worst_slack"),
                    r"worst slack max (-?[\d.]+)", "worst setup slack")
-    hold = number(section(finish, "finish report_checks -path_delay min"),
-                  r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", "worst hold slack")
+    hold_slacks = re.findall(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)",
+                             section(finish, "finish report_checks -path_delay min"))
+    if not hold_slacks:
+        fail("no hold slack in its section")
+    hold = min(float(slack) for slack in hold_slacks)
     setup_count = number(section(finish, "finish setup_violation_count"),
                          r"setup violation count (\d+)", "setup violation count")
     hold_count = number(section(finish, "finish hold_violation_count"),
