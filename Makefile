@@ -159,9 +159,9 @@ gate-top:
 	  hierarchy -top $(PNR_TOP); flatten; write_verilog -noattr $(GATE)/$(PNR_TOP).v"
 	grep -v "rtl/$(PNR_TOP)\.v" rtl/sim.f > $(GATE)/sim.f
 	grep -v "$(PNR_TOP)_chk" dv/checkers/checkers.f > $(GATE)/checkers.f
-	printf '`verilator_config\nno_inline -module "$(PNR_TOP)"\n' > $(GATE)/gate.vlt
+	printf '`verilator_config\nhier_block -module "$(PNR_TOP)"\n' > $(GATE)/gate.vlt
 	@echo "gate: building the top-level testbench"
-	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(GATE)/tb $(GATE)/gate.vlt -f $(GATE)/sim.f \
+	$(VERILATOR) $(VFLAGS) --hierarchical --top-module tb_top -Mdir $(GATE)/tb $(GATE)/gate.vlt -f $(GATE)/sim.f \
 	  $(GATE)/$(PNR_TOP).v -f $(GATE)/checkers.f -f dv/tb/tb.f -o sim > $(GATE)/tb/build.log 2>&1 \
 	  || (tail -30 $(GATE)/tb/build.log; exit 1)
 	$(PYTHON) dv/run_tests.py --sim $(GATE)/tb/sim --build $(GATE)/cases $(GATE_CASE)

@@ -25,7 +25,7 @@ the repository:
 
 The flow writes its results, logs and reports below ``BUILD/synth``. Yosys
 takes about 30 minutes for the whole design on a shared 8-core machine, and
-the timing script about WHOLE_STA minutes more. You can also synthesize a
+the timing script about 20 minutes more, in up to 6 GB of memory. You can also synthesize a
 single unit by naming it as the top:
 
 .. code-block:: sh
@@ -222,7 +222,37 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-WHOLE_RESULTS
+The figures below come from the configuration and timing script of
+``make synth`` on the whole design. The Yosys step ran once from a copy of
+this RTL with the same settings and took 29 minutes, and ``syn/sta.tcl``
+then timed its netlist. Slacks are in ns, setup at the slow corner and hold
+at the fast corner, before placement and with no wire load. Each unit's
+slack is that of the worst path ending in it, and ``(top)`` holds the paths
+to the output ports.
+
+============== ========= ======= ============ ========= ======== ======= ======== =======
+Unit           Cells     Flops   Area (um2)   SRAM      Setup,   Hold,   Setup,   Hold,
+                                              (um2)     as syn.  as syn. buffered buffered
+============== ========= ======= ============ ========= ======== ======= ======== =======
+u_cmd          42,296    5,368   644,281      0         -2.856   0.123   5.413    0.123
+u_dma          39,935    13,152  1,141,158    0         -3.219   0.160   6.483    0.160
+u_opf          87,618    16,824  1,656,730    0         -5.321   0.154   5.645    0.154
+u_pe_array     1,145,040 53,259  13,964,274   0         -2.867   0.123   7.881    0.123
+u_post         80,999    9,044   1,266,158    0         -2.946   0.177   6.506    0.177
+u_pwr          24        3       318          0         11.162   0.193   11.162   0.193
+u_regs         480       104     9,493        0         7.182    0.170   7.182    0.170
+u_reset_sync   3         2       105          0         12.069   0.123   12.069   0.123
+u_spad         25,788    8,152   714,593      3,002,048 4.886    -0.128  4.886    -0.128
+u_tenc         234,173   18,785  3,270,364    0         -14.559  0.180   2.959    0.180
+(top)          0         0       0            0         3.752    0.722   3.752    0.722
+**total**      1,656,356 124,693 22,667,474   3,002,048 -14.559  -0.128  2.959    -0.128
+============== ========= ======= ============ ========= ======== ======= ======== =======
+
+The scratchpad holds the 20 SRAM macros. As synthesized, the setup TNS is
+-291,337 ns and 339 nets have more than 32 loads. With those nets buffered
+the design has no setup violation, and its tightest stage is the length sum
+of the term encoder from ``tenc_len_s3`` to ``tenc_len_s4`` (25 logic cells
+and 33 buffers, 2.959 ns of slack).
 
 PE layout
 ~~~~~~~~~
@@ -232,4 +262,15 @@ PNR_RESULTS
 Known violations
 ~~~~~~~~~~~~~~~~
 
-KNOWN_VIOLATIONS
+Every setup failure as synthesized starts at ``u_cmd/ctrl_state[1]``, one
+flop whose output reaches the command processor, the DMA, the operand fetch,
+the PE array, the post-processor and the term encoder. The worst
+path ends at the serializer sign flops of the term encoder (16 logic cells
+and 20 buffers, -14.559 ns). The same paths pass in the fanout buffered view,
+so the violation is the unbuffered net and not the logic.
+
+The hold violations are all at address pins of the weight SRAM macros, from
+``u_pwr/pwr_wgt_sleep`` and ``u_opf/u_wgt/opf_wgt_rd_addr`` (-0.128 ns at
+worst). The macros need about 0.39 ns of hold at the fast corner, and the
+violations are left to the hold repair of the flow after clock tree
+synthesis.
