@@ -98,10 +98,11 @@ targets:
 
 # Synthesize with ORFS and time the netlist with OpenSTA
 SYNTH_TOP ?= wf_npu_top
+SYNTH_CORES ?= 4
 STA ?= sta
 SYNTH_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(SYNTH_TOP) \
-  WORK_HOME=$(BUILD)/synth
+  WORK_HOME=$(BUILD)/synth NUM_CORES=$(SYNTH_CORES)
 
 .PHONY: synth
 synth:
@@ -111,6 +112,59 @@ synth:
 	@echo "synth: OpenSTA at the slow and fast corners"
 	cd $(BUILD)/synth && $(SYNTH_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(JOBS)"
+
+# Lay out one unit with the stock ORFS flow and check its reports
+PNR_TOP ?= wf_pe
+PNR_CORES ?= 4
+PNR_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(PNR_TOP) \
+  WORK_HOME=$(BUILD)/pnr NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-check
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@echo "pnr: ORFS on $(PNR_TOP), log in $(BUILD)/pnr/logs"
+	cd $(BUILD)/pnr && TMPDIR=/tmp TERM=dumb $(PNR_ORFS) finish
+	$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr/reports/ihp-sg13g2/$(PNR_TOP)/base \
+	  $(BUILD)/pnr/logs/ihp-sg13g2/$(PNR_TOP)/base
+
+# Simulate the laid-out unit: Icarus from unknown state with the IHP cell
+# models, then one top-level case with the netlist in place of its RTL
+IHP_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+GATE_NETLIST ?= $(BUILD)/pnr/results/ihp-sg13g2/$(PNR_TOP)/base/6_final.v
+GATE_CASE ?= conv3x3_s1_pad1_int8
+GATE := $(BUILD)/gate
+
+.PHONY: gate gate-reset gate-top
+gate: gate-reset gate-top
+
+gate-reset:
+	@mkdir -p $(GATE)
+	@echo "gate: Icarus reset test of $(GATE_NETLIST)"
+	iverilog -g2005 -gno-specify -o $(GATE)/reset.vvp -s tb_pe_reset \
+	  $(IHP_CELLS)/verilog/sg13g2_udp.v $(IHP_CELLS)/verilog/sg13g2_stdcell.v \
+	  $(GATE_NETLIST) dv/gate/tb_pe_reset.v > $(GATE)/reset_build.log 2>&1 \
+	  || (grep -v "sorry: ifnone" $(GATE)/reset_build.log; exit 1)
+	vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
+	@grep -q "TEST PASSED" $(GATE)/reset.log
+
+gate-top:
+	@mkdir -p $(GATE)/tb
+	@echo "gate: flattening $(GATE_NETLIST) onto Liberty cell functions"
+	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func \
+	  $(IHP_CELLS)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; read_verilog $(GATE_NETLIST); \
+	  hierarchy -top $(PNR_TOP); flatten; write_verilog -noattr $(GATE)/$(PNR_TOP).v"
+	grep -v "rtl/$(PNR_TOP)\.v" rtl/sim.f > $(GATE)/sim.f
+	grep -v "$(PNR_TOP)_chk" dv/checkers/checkers.f > $(GATE)/checkers.f
+	printf '`verilator_config\nhier_block -module "$(PNR_TOP)"\n' > $(GATE)/gate.vlt
+	@echo "gate: building the top-level testbench"
+	$(VERILATOR) $(VFLAGS) --hierarchical --top-module tb_top -Mdir $(GATE)/tb $(GATE)/gate.vlt -f $(GATE)/sim.f \
+	  $(GATE)/$(PNR_TOP).v -f $(GATE)/checkers.f -f dv/tb/tb.f -o sim > $(GATE)/tb/build.log 2>&1 \
+	  || (tail -30 $(GATE)/tb/build.log; exit 1)
+	$(PYTHON) dv/run_tests.py --sim $(GATE)/tb/sim --build $(GATE)/cases $(GATE_CASE)
 
 # Line, branch and cover point coverage over the CI list and the unit testbenches
 .PHONY: coverage coverage-tb
