@@ -35,8 +35,11 @@ rtl/wf_spad.v
 rtl/wf_spad_act_bank.v
 rtl/wf_spad_wgt_bank.v
 rtl/wf_sram_sp.v
+rtl/wf_sram_dp.v
+rtl/wf_sram_fifo.v
 rtl/wf_tenc.v
 rtl/wf_tenc_naf.v
 rtl/wf_tenc_ser.v
 rtl/wf_sram_model.v
+rtl/wf_sram_dp_model.v
 rtl/wf_npu_top.v

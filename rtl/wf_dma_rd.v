@@ -441,7 +441,7 @@ module wf_dma_rd (
   end
 
   // Buffer read data
-  wf_fifo #(
+  wf_sram_fifo #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(RBUF_DEPTH)
   ) u_rbuf (

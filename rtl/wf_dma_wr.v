@@ -163,7 +163,7 @@ module wf_dma_wr (
   wire                  wbuf_pop;
   wire [AXI_DATA_W-1:0] wbuf_data;
 
-  wf_fifo #(
+  wf_sram_fifo #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(WBUF_DEPTH)
   ) u_wbuf (

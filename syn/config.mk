@@ -32,7 +32,8 @@ export SYNTH_MEMORY_MAX_BITS = 5120
 WF_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 WF_SRAMS = RM_IHPSG13_1P_256x64_c2_bm_bist \
            RM_IHPSG13_1P_512x64_c2_bm_bist \
-           RM_IHPSG13_1P_1024x64_c2_bm_bist
+           RM_IHPSG13_1P_1024x64_c2_bm_bist \
+           RM_IHPSG13_2P_64x32_c2
 
 export ADDITIONAL_LEFS = $(foreach m,$(WF_SRAMS),$(WF_SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(WF_SRAMS),$(WF_SRAM_DIR)/gds/$(m).gds)

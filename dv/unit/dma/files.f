@@ -1,4 +1,7 @@
 rtl/wf_fifo.v
+rtl/wf_sram_dp_model.v
+rtl/wf_sram_dp.v
+rtl/wf_sram_fifo.v
 rtl/wf_dma_rd_route.v
 rtl/wf_dma_rd.v
 rtl/wf_dma_wr_seq.v
@@ -6,3 +9,4 @@ rtl/wf_dma_wr.v
 rtl/wf_dma.v
 dv/checkers/wf_axi_chk.sv
 dv/checkers/wf_dma_chk.sv
+dv/checkers/wf_fifo_chk.sv
