@@ -139,9 +139,9 @@ module wf_opf_act (
   reg act_release_s4;
   reg [CCMD_IN_SLOT_W-1:0] act_slot_s4;
 
-  // Buffer assembled steps
-  reg [ACT_STEP_W-1:0] act_buf_data[0:DEPTH-1];
-  reg [ACT_STEP_WORDS-1:0] act_buf_mask[0:DEPTH-1];
+  // Buffer assembled steps, entry after entry
+  reg [DEPTH*ACT_STEP_W-1:0] act_buf_data;
+  reg [DEPTH*ACT_STEP_WORDS-1:0] act_buf_mask;
   reg [INFO_W-1:0] act_buf_info[0:DEPTH-1];
   reg [DEPTH-1:0] act_buf_done;
   reg [ACT_ENT_W-1:0] act_wr_ptr;
@@ -328,29 +328,46 @@ module wf_opf_act (
     end
   end
 
-  // Rotate read data into the columns
-  reg [2:0] act_src_bank;
-  reg [NPU_COLS*SPAD_WORD_W-1:0] act_rot_data;
+  // Rotate read data into the columns in three steps of one, two and four banks
+  wire [NPU_COLS*SPAD_WORD_W-1:0] act_rot_by1 = act_rot_s4[0] ?
+      {spad_act_rd_data[0+:SPAD_WORD_W], spad_act_rd_data[SPAD_WORD_W+:7*SPAD_WORD_W]} :
+      spad_act_rd_data;
+  wire [NPU_COLS*SPAD_WORD_W-1:0] act_rot_by2 = act_rot_s4[1] ?
+      {act_rot_by1[0+:2*SPAD_WORD_W], act_rot_by1[2*SPAD_WORD_W+:6*SPAD_WORD_W]} :
+      act_rot_by1;
+  wire [NPU_COLS*SPAD_WORD_W-1:0] act_rot_data = act_rot_s4[2] ?
+      {act_rot_by2[0+:4*SPAD_WORD_W], act_rot_by2[4*SPAD_WORD_W+:4*SPAD_WORD_W]} :
+      act_rot_by2;
+
+  // Write each word in place. Word {c, jj} of an entry only ever takes column c.
+  reg [DEPTH*ACT_STEP_WORDS-1:0] act_word_wr;
   reg [ACT_STEP_WORDS-1:0] act_mask_set;
   always @(*) begin
-    act_mask_set = {ACT_STEP_WORDS{1'b0}};
     for (c = 0; c < NPU_COLS; c = c + 1) begin
-      act_src_bank = act_rot_s4 + c[2:0];
-      act_rot_data[c*SPAD_WORD_W+:SPAD_WORD_W] =
-          spad_act_rd_data[act_src_bank*SPAD_WORD_W+:SPAD_WORD_W];
-      act_mask_set[{c[2:0], act_jj_s4}] = act_colmask_s4[c];
+      for (b = 0; b < ACT_COL_WORDS; b = b + 1) begin
+        act_mask_set[c*ACT_COL_WORDS+b] = act_colmask_s4[c] && (act_jj_s4 == b[1:0]);
+      end
+    end
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      act_word_wr[e*ACT_STEP_WORDS+:ACT_STEP_WORDS] =
+          (act_valid_s4 && (act_entry_s4 == e[ACT_ENT_W-1:0])) ?
+          act_mask_set : {ACT_STEP_WORDS{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    if (act_valid_s4) begin
-      for (c = 0; c < NPU_COLS; c = c + 1) begin
-        if (act_colmask_s4[c]) begin
-          act_buf_data[act_entry_s4][{c[2:0], act_jj_s4}*SPAD_WORD_W+:SPAD_WORD_W] <=
-              act_rot_data[c*SPAD_WORD_W+:SPAD_WORD_W];
+  genvar n;
+  generate
+    for (n = 0; n < DEPTH * ACT_STEP_WORDS; n = n + 1) begin : gen_word
+      localparam integer COL = (n % ACT_STEP_WORDS) / ACT_COL_WORDS;
+      always @(posedge clk) begin
+        if (act_word_wr[n]) begin
+          act_buf_data[n*SPAD_WORD_W+:SPAD_WORD_W] <= act_rot_data[COL*SPAD_WORD_W+:SPAD_WORD_W];
         end
       end
     end
+  endgenerate
+
+  always @(posedge clk) begin
     if (act_load) act_buf_info[act_wr_ptr] <= act_step_info;
   end
 
@@ -361,7 +378,7 @@ module wf_opf_act (
       act_rd_ptr <= {ACT_ENT_W{1'b0}};
       act_count <= {(ACT_ENT_W + 1) {1'b0}};
       act_buf_done <= {DEPTH{1'b0}};
-      for (e = 0; e < DEPTH; e = e + 1) act_buf_mask[e] <= {ACT_STEP_WORDS{1'b0}};
+      act_buf_mask <= {(DEPTH * ACT_STEP_WORDS) {1'b0}};
     end else if (cmd_clear) begin
       act_wr_ptr <= {ACT_ENT_W{1'b0}};
       act_rd_ptr <= {ACT_ENT_W{1'b0}};
@@ -371,27 +388,35 @@ module wf_opf_act (
       if (act_load) begin
         act_wr_ptr <= (act_wr_ptr == ACT_LAST_ENTRY) ? {ACT_ENT_W{1'b0}} : act_wr_ptr + 1'b1;
         act_buf_done[act_wr_ptr] <= 1'b0;
-        act_buf_mask[act_wr_ptr] <= {ACT_STEP_WORDS{1'b0}};
       end
       if (act_head_pop) begin
         act_rd_ptr <= (act_rd_ptr == ACT_LAST_ENTRY) ? {ACT_ENT_W{1'b0}} : act_rd_ptr + 1'b1;
       end
       if (act_load && !act_head_pop) act_count <= act_count + 1'b1;
       else if (!act_load && act_head_pop) act_count <= act_count - 1'b1;
-      if (act_valid_s4) begin
-        act_buf_mask[act_entry_s4] <= act_buf_mask[act_entry_s4] | act_mask_set;
-        if (act_last_s4) act_buf_done[act_entry_s4] <= 1'b1;
+      if (act_valid_s4 && act_last_s4) act_buf_done[act_entry_s4] <= 1'b1;
+
+      // Clear the mask of a new entry, then collect the words written
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        if (act_load && (act_wr_ptr == e[ACT_ENT_W-1:0])) begin
+          act_buf_mask[e*ACT_STEP_WORDS+:ACT_STEP_WORDS] <= {ACT_STEP_WORDS{1'b0}};
+        end else begin
+          act_buf_mask[e*ACT_STEP_WORDS+:ACT_STEP_WORDS] <=
+              act_buf_mask[e*ACT_STEP_WORDS+:ACT_STEP_WORDS] |
+              act_word_wr[e*ACT_STEP_WORDS+:ACT_STEP_WORDS];
+        end
       end
     end
   end
 
   // Present the oldest step with unread words at zero
-  genvar n;
+  wire [ACT_STEP_W-1:0] act_head_data = act_buf_data[act_rd_ptr*ACT_STEP_W+:ACT_STEP_W];
+  wire [ACT_STEP_WORDS-1:0] act_head_mask = act_buf_mask[act_rd_ptr*ACT_STEP_WORDS+:ACT_STEP_WORDS];
+
   generate
     for (n = 0; n < ACT_STEP_WORDS; n = n + 1) begin : gen_head
       assign act_head_words[n*SPAD_WORD_W+:SPAD_WORD_W] =
-          act_buf_data[act_rd_ptr][n*SPAD_WORD_W+:SPAD_WORD_W] &
-          {SPAD_WORD_W{act_buf_mask[act_rd_ptr][n]}};
+          act_head_data[n*SPAD_WORD_W+:SPAD_WORD_W] & {SPAD_WORD_W{act_head_mask[n]}};
     end
   endgenerate
 

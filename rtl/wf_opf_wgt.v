@@ -114,8 +114,8 @@ module wf_opf_wgt (
   reg wgt_last_s4;
   reg [SPAD_WGT_SLOTS-1:0] wgt_rel_s4;
 
-  // Buffer assembled chunks
-  reg [WGT_BUF_W-1:0] wgt_buf_data[0:DEPTH-1];
+  // Buffer assembled chunks, entry after entry
+  reg [DEPTH*WGT_BUF_W-1:0] wgt_buf_data;
   reg [DEPTH-1:0] wgt_buf_done;
   reg [WGT_ENT_W-1:0] wgt_wr_ptr;
   reg [WGT_ENT_W-1:0] wgt_rd_ptr;
@@ -301,26 +301,36 @@ module wf_opf_wgt (
     end
   end
 
-  // Store read words at their chunk offset
-  reg [1:0] wgt_ret_rot;
-  reg [5:0] wgt_ret_idx [0:SPAD_WGT_BANKS-1];
-  always @(*) begin
-    for (b = 0; b < SPAD_WGT_BANKS; b = b + 1) begin
-      wgt_ret_rot = b[1:0] - wgt_lo_s4;
-      wgt_ret_idx[b] = wgt_base_s4 + {4'd0, wgt_ret_rot};
-    end
-  end
+  // Store read words at their chunk offset. A window starts on a multiple of four words,
+  // so word w takes bank (w + lo) mod 4 once the banks are rotated by lo.
+  wire [SPAD_WGT_BANKS*SPAD_WORD_W-1:0] wgt_ret_by1 = wgt_lo_s4[0] ?
+      {spad_wgt_rd_data[0+:SPAD_WORD_W], spad_wgt_rd_data[SPAD_WORD_W+:3*SPAD_WORD_W]} :
+      spad_wgt_rd_data;
+  wire [SPAD_WGT_BANKS*SPAD_WORD_W-1:0] wgt_ret_data = wgt_lo_s4[1] ?
+      {wgt_ret_by1[0+:2*SPAD_WORD_W], wgt_ret_by1[2*SPAD_WORD_W+:2*SPAD_WORD_W]} :
+      wgt_ret_by1;
+  wire [SPAD_WGT_BANKS-1:0] wgt_ret_by1_mask = wgt_lo_s4[0] ?
+      {wgt_mask_s4[0], wgt_mask_s4[SPAD_WGT_BANKS-1:1]} : wgt_mask_s4;
+  wire [SPAD_WGT_BANKS-1:0] wgt_ret_mask = wgt_lo_s4[1] ?
+      {wgt_ret_by1_mask[1:0], wgt_ret_by1_mask[SPAD_WGT_BANKS-1:2]} : wgt_ret_by1_mask;
 
-  always @(posedge clk) begin
-    if (wgt_valid_s4) begin
-      for (b = 0; b < SPAD_WGT_BANKS; b = b + 1) begin
-        if (wgt_mask_s4[b]) begin
-          wgt_buf_data[wgt_entry_s4][wgt_ret_idx[b]*SPAD_WORD_W+:SPAD_WORD_W] <=
-              spad_wgt_rd_data[b*SPAD_WORD_W+:SPAD_WORD_W];
+  genvar n;
+  generate
+    for (n = 0; n < DEPTH * WGT_BUF_WORDS; n = n + 1) begin : gen_word
+      localparam integer ENTRY = n / WGT_BUF_WORDS;
+      localparam integer WORD = n % WGT_BUF_WORDS;
+      localparam [WGT_ENT_W-1:0] WORD_ENTRY = ENTRY[WGT_ENT_W-1:0];
+      localparam integer WORD_BASE_I = WORD - WORD % SPAD_WGT_BANKS;
+      localparam [5:0] WORD_BASE = WORD_BASE_I[5:0];
+      localparam integer LANE = WORD % SPAD_WGT_BANKS;
+      always @(posedge clk) begin
+        if (wgt_valid_s4 && (wgt_entry_s4 == WORD_ENTRY) && (wgt_base_s4 == WORD_BASE) &&
+            wgt_ret_mask[LANE]) begin
+          wgt_buf_data[n*SPAD_WORD_W+:SPAD_WORD_W] <= wgt_ret_data[LANE*SPAD_WORD_W+:SPAD_WORD_W];
         end
       end
     end
-  end
+  endgenerate
 
   // Track entries
   always @(posedge clk or negedge rst_n) begin
@@ -349,6 +359,6 @@ module wf_opf_wgt (
   end
 
   assign wgt_head_valid = (wgt_count != {(WGT_ENT_W + 1) {1'b0}}) && wgt_buf_done[wgt_rd_ptr];
-  assign wgt_head_words = wgt_buf_data[wgt_rd_ptr];
+  assign wgt_head_words = wgt_buf_data[wgt_rd_ptr*WGT_BUF_W+:WGT_BUF_W];
 
 endmodule
