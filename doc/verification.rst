@@ -712,8 +712,7 @@ ID  Unit             Kind    Verdict      Catching test or reason
 14  wf_tenc          control killed       tb_tenc, last-cycle flag
 15  wf_spad_act_bank control killed       tb_spad, watchdog
 16  wf_tenc          data    killed       tb_tenc, checker ``a_pairs``
-17  wf_opf_act       data    equivalent   ``m17.eqy``, the extra reset write is
-                                          out of range and ignored
+17  wf_opf_act       data    killed       tb_opf, padding activations not zero
 18  wf_tenc_ser      data    killed       tb_tenc, checker ``a_digit``
 19  wf_opf_act       data    equivalent   ``m19.eqy``, the wider zero extension is
                                           truncated by the add
