@@ -135,6 +135,21 @@ flag and advances the use counter. Producers of an activation slot are the
 DMA (input loads) and the post-processor (outputs); consumers are the operand
 fetch (inputs, including cascaded ones) and the DMA (stores).
 
+An input load also publishes its rows as they land. The read router marks
+the last write of every input row, snapshots the writes still outstanding
+in each bank at that write, and pulses ``dma_act_row`` for the slot when
+every bank has counted its snapshot down with its write-done pulses. Bank
+write-dones do not come in beat order, because operand reads have priority
+in each bank, so a plain count of write-dones would publish a row too early.
+The next row end waits in the router until the previous row is published,
+which lets one tracker serve every row. The command processor counts the
+pulses per slot in ``tok_act_rows`` (``wf_cmd_rows``) and clears the count
+with the slot's release. The operand fetch lets a step of ticket ``t`` read
+when ``use == t`` and either the slot is full or the count exceeds the
+step's row in the slot. The step that releases the slot always waits for
+full, so the release can never precede the fill. Fully connected and
+cascaded inputs always wait for full.
+
 Weight slots have one producer (DMA) and one consumer (operand fetch), each
 working in program order, so a full flag suffices. Weight loads alternate
 between the two slots in a ring that continues across layers, which gives
@@ -229,6 +244,26 @@ drain registers and the drain flag run on the free clock. ``wf_pwr`` puts a
 bank macro to sleep when no slot of a running layer touches it, one cycle
 after the slot-use flags from the command processor fall, and wakes it one
 cycle after they rise.
+
+Status records
+--------------
+
+When a layer completes, ``wf_cmd_stat`` builds its status record into a
+two-entry queue and frees the layer's entry in the same step, so the next
+layer can start without waiting for the write. A holding register hands the
+queue head to the DMA on its own channel (``cmd_st_*``), separate from the
+store commands, and a tracker of 8 entries pairs each status response with
+its layer. The DMA reports every write completion with a status flag
+(``dma_wr_done_status``), because records can pass store commands and the
+two kinds no longer complete in command order. A job completes at the OKAY
+response of its last record unless an error is recorded for that layer or
+an earlier one, and records of layers after a recorded error are not sent.
+
+The store sequencer of the write engine takes a record between two store
+bursts, once the reads of the previous burst have returned, and pushes its
+four words and its burst into the same buffers as the stores. A record that
+waits stops the store at its next burst boundary. A store waiting for its
+output slot sits at a burst boundary, so it never holds a record.
 
 Error and abort drain
 ---------------------

@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added cases
-S1 to S4. The table keeps each failing case, its severity, the fix now in the
-design, and the test or run that covers it.
+S1 to S4. The change that overlaps loads with compute and queues the status
+records was reviewed in the same way before it was built (cases P1 to P5).
+The table keeps each failing case, its severity, the fix now in the design,
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -125,3 +127,53 @@ design, and the test or run that covers it.
      - An earlier layer's error replaces the recorded one, and a job
        completes only with OKAY responses.
      - case ``double_error_s4`` (a store error of job 0 after the look-ahead check of job 1 failed)
+   * - P1
+     - Job A's only layer gets an error response on its status record after
+       job B's layer has completed and its record has been addressed. B's
+       record then responds OKAY and B completes although A failed.
+     - High
+     - A job completes only when no error is recorded for its last layer or
+       any earlier layer at the response of its last record. Records of
+       layers after a recorded error are never built or sent.
+     - ``unit-cmd`` (job done only after an OKAY record response, bound
+       assertion ``a_job_done_status``); cases ``double_error_s4`` and
+       ``axi_err_random_r2``
+   * - P2
+     - A layer's entry is freed when its record is queued, so STATUS.BUSY
+       reads 0 while the last record still waits for its response, and
+       software that polls BUSY reads JOBS_DONE too early.
+     - Medium
+     - BUSY stays set while a record is queued, held for the write channel
+       or waiting for its response.
+     - ``unit-cmd`` (BUSY never low while a record is outstanding); case
+       ``push_refused`` (waits for BUSY low)
+   * - P3
+     - A prefetched load that waits long for its slot checks the store table
+       only when it starts, sees stores of its own layer that follow it, and
+       waits for one of them, which needs the load (deadlock).
+     - Medium
+     - The fence is captured when the command processor issues the load, as
+       the newest overlapping earlier store, or every earlier store if an
+       older one may overlap.
+     - ``unit-cmd`` (every fence value against the stores issued before the
+       load); case ``chain3_fence``
+   * - P4
+     - Write-dones of different banks do not come in beat order. A row
+       counted from a total of write-dones can be published while one of its
+       words still waits behind operand reads, and a step reads the old word.
+     - Medium
+     - The router snapshots the outstanding writes of every bank at a row's
+       last write and publishes the row when every bank has counted its
+       snapshot down. The next row end waits until then.
+     - ``unit-dma`` (every word of a landed row is in its bank when the row
+       pulse comes); bound assertion in ``wf_opf_chk`` (no operand read of a
+       row that has not landed)
+   * - P5
+     - A layer that reads the output of a producer with more than 8 row
+       tiles finds the producer's first stores gone from the 8-entry store
+       table and waits for every store, so its prefetch gains nothing.
+     - Low
+     - None. The table keeps 8 stores, and a load behind a dropped store
+       waits for every earlier store. The limit is stated in the
+       specification.
+     - case ``chain3_fence`` (fence values, no overlap claimed)

@@ -105,7 +105,9 @@ Register      Bits   Field   Reset  Description
 CTRL          0      ENABLE  0      queued jobs start only while set
 CTRL          1      ABORT   0      write 1 to abort; reads 0
 CTRL          8      PWR_EN  1      allows clock gating and bank sleep
-STATUS        0      BUSY    0      a job is running or queued
+STATUS        0      BUSY    0      a job is running or queued, or a status
+                                    record waits to be written or for its
+                                    response
 STATUS        1      DRAIN   0      an abort or error drain is under way
 STATUS        2      BLOCK   0      job pushes are refused (drain, or ERROR or
                                     ABORT_DONE set in IRQ_STATUS)
@@ -155,8 +157,11 @@ A refused push leaves the queue unchanged.
 
 Jobs start in order while CTRL.ENABLE is set. The block works on at most
 two layers at a time, which may belong to two jobs. A job completes, and
-IRQ_STATUS.JOB is set and JOBS_DONE increments, when every store and status
-write of its layers has an OKAY response. Jobs complete in order.
+IRQ_STATUS.JOB is set and JOBS_DONE increments, when the status record of its
+last layer has an OKAY response and no error is recorded for that layer or
+any earlier layer. Status records are written in layer order and their
+responses return in order, so every status record of the job then has its
+OKAY response. Jobs complete in order.
 
 Layer descriptor
 ----------------
@@ -277,8 +282,25 @@ Status record
 ~~~~~~~~~~~~~
 
 When a layer completes (its last store has its response, or with CASOUT its
-last output is in the scratchpad) the block writes 32 bytes at descriptor
-offset 0x20. A layer that fails gets no status record.
+last output is in the scratchpad) the block builds 32 bytes for descriptor
+offset 0x20 and places them in a status queue of two records. The layer's
+resources are freed at that moment, so a status write never holds up the
+compute of a later layer. Only a full queue delays the completion of the
+next layer. A layer that fails gets no status record.
+
+Status records and output stores share the AXI write channel in this order:
+
+* A status record is one burst of 4 beats at the descriptor address plus
+  0x20.
+* The record of a layer is addressed after the write response of every
+  store burst of that layer.
+* Records are addressed in layer order.
+* A record goes ahead of every store burst whose data has not yet been read
+  from the scratchpad. Store bursts that are already queued for their address
+  go first, so at most 24 store bursts of later layers are addressed between
+  the last store response of a layer and the address of its status record.
+
+A store that waits for its output slot never holds up a status record.
 
 ====== ========== ==============================================================
 Offset Field      Description
@@ -432,8 +454,29 @@ load, then for each weight tile its weight load and its computation, then
 the store of the row tile. Each engine executes its own commands in that
 order.
 
-A fully connected layer loads its input vector into IN_A, streams its
-weights through both weight slots in 16 KiB segments, and stores OUT_WPP
+An input load fills its slot row by row, and computation does not wait for
+the whole tile. A row has landed when every word of it has been written to
+its bank. Each activation slot counts its landed rows, and the count is
+cleared when the slot is released. A step that reads input row ``r`` of its
+slot (counted from the first row of the load) may start once ``r + 1`` rows
+have landed, so the first step of a layer waits only for its first input
+row and each later step for the row it reads. The last step that reads the
+slot, which releases it, waits for the whole load. Steps of a fully
+connected layer and of a CASIN layer wait for the whole slot.
+
+The next layer's commands, in the same job or in the next queued job, are
+issued once its descriptor has passed the check and the current layer's
+commands have all been issued, which happens while the current layer still
+computes its last row tile. Its first input load therefore waits only for
+its own slot (IN_A) to be released by earlier users and for its store fence.
+To overlap that load with the current layer's compute, give consecutive
+layers different input slots, for example slots 0 and 1 for one layer and
+2 and 3 for the next.
+
+A fully connected layer loads its input vector into IN_A, issues its
+computation, then streams its weights through both weight slots in 16 KiB
+segments (segment ``k`` holds weight words ``2048 k`` to ``2048 k + 2047``
+and goes to the slot after the one of segment ``k - 1``), and stores OUT_WPP
 words.
 
 With CASOUT a layer keeps its whole output map in OUT_A, and the next layer
@@ -445,7 +488,11 @@ not yet written: a load waits for the write responses of every earlier
 store whose byte range overlaps its own. Loads of a layer that do not overlap
 any earlier store may run while earlier layers are still storing. Stores
 never wait for loads. Within one layer input and output ranges cannot
-overlap (rule OVERLAP).
+overlap (rule OVERLAP). The block compares each load with the last 8 row
+tile stores when it issues the load, so a load never waits for a later
+store. A load that may overlap an older store waits for every store issued
+before it, so a layer that reads the output of a layer with more than 8
+row tiles starts its first load only after that whole output is written.
 
 Where requests meet
 -------------------
@@ -489,10 +536,15 @@ burst (write bursts already addressed send all their beats), clears every
 engine, token and counter, discards the queued jobs, writes ERR_INFO and
 sets IRQ_STATUS.ERROR.
 
+A status record is written only for a layer before the recorded error. A
+record already on the write channel when an earlier layer's error arrives
+is still written, but its job does not complete.
+
 Writing CTRL.ABORT stops issuing at once, retires every outstanding burst,
 clears all engine state including layers in progress, discards the queued
 jobs and sets IRQ_STATUS.ABORT. No status record is written for an aborted
-layer. Job pushes are refused from the error or abort until software clears
+layer, and records still queued at the abort are discarded, so a layer that
+completed just before the abort can lack its record. Job pushes are refused from the error or abort until software clears
 IRQ_STATUS.ERROR and IRQ_STATUS.ABORT.
 
 Error codes 0x10 to 0x18 are listed under the descriptor check. Code 0x01 is
@@ -518,7 +570,51 @@ difference.
 The fixed latencies of the block (descriptor fetch and check, load start,
 read address spacing, step lead, drain, store tail) are listed with their
 values in the Cycle model section of the verification guide, and the model
-uses exactly those.
+uses exactly those, except where the rules below replace them.
+
+Loads, slots and status records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The latencies below follow from the register stages of the design and hold
+when no other access holds the bank or channel involved. A cycle count from
+event A to event B means that B is visible at the ports, or in the named
+unit, that many rising edges after the edge that completes A.
+
+* Commands are issued in program order: for a layer with one weight tile,
+  its first input load, then its weights, then its computation. The next
+  layer's weights are already in their slot when their slot ring allows it,
+  and the next layer's first input load follows the current layer's last
+  store command. A step needs its weights and its input rows.
+* The unit of landing is one input row of the load (IN_RW words in each
+  bank). The first operand read of a step that reads row ``r`` is requested
+  6 cycles after the R handshake of the last beat of row ``r``. The
+  remaining ``step_lead`` of the verification guide then applies to that
+  row instead of to the last beat of the tile.
+* The last step that reads an input slot releases it. Its last operand read
+  request comes 4 or more cycles before its first step cycle (up to two
+  steps earlier when the operand buffer has room). A load that waits for
+  that slot presents its first read address 7 cycles after that read
+  request.
+* A layer no longer waits for the status write of the layer two before it.
+  It can start 3 cycles after that layer completes (the entry is freed when
+  the record is queued).
+* A status record is addressed 10 cycles after the B handshake of its
+  layer's last store, when no store burst is waiting for its address. It is
+  written as one 4-beat burst and its response arrives one memory latency
+  after its address.
+* IRQ_STATUS.JOB and JOBS_DONE change 3 cycles after the B handshake of
+  the status record of the job's last layer.
+* Stores read the output slot once it is full, as before (``store_lead``).
+* A fully connected layer's computation is issued before its weight
+  segments. A step waits for the whole segment that holds its chunk.
+  Segment ``k + 2`` is loaded once the last step that reads segment ``k``
+  has released the weight slot.
+* DMA_WAIT counts a cycle for a layer when no step of any layer runs and
+  that layer's next step waits in the operand fetch for input rows, weights
+  or a slot, or waits for the drain while the post-processor waits for its
+  output slot. Counting therefore starts when the layer's first step reaches
+  the operand fetch, which is after the previous layer's last step was
+  issued, and waits caused by an earlier layer's steps do not count.
 
 The convolution speedup estimate is ``P^2 / (mean activation terms x mean
 weight terms)`` for base precision ``P``. The model reports it beside the

@@ -7,6 +7,7 @@ rtl/wf_cmd_queue.v
 rtl/wf_cmd_seq.v
 rtl/wf_cmd_stat.v
 rtl/wf_cmd_tok.v
+rtl/wf_cmd_rows.v
 rtl/wf_dma.v
 rtl/wf_dma_rd.v
 rtl/wf_dma_rd_route.v

@@ -25,6 +25,9 @@ module wf_cmd (
     cmd_wr_valid,
     cmd_wr_cmd,
     dma_wr_ready,
+    cmd_st_valid,
+    cmd_st_cmd,
+    dma_st_ready,
     cmd_cmp_valid,
     cmd_cmp_cmd,
     opf_cmp_ready,
@@ -35,12 +38,15 @@ module wf_cmd (
     dma_wr_done,
     dma_wr_done_err,
     dma_wr_done_tag,
+    dma_wr_done_status,
     dma_idle,
     post_idle,
     tok_act_use,
     tok_act_full,
     tok_wgt_full,
+    tok_act_rows,
     dma_act_fill,
+    dma_act_row,
     dma_act_release,
     dma_wgt_fill,
     post_act_fill,
@@ -105,6 +111,9 @@ module wf_cmd (
   output wire cmd_wr_valid;
   output wire [WCMD_W-1:0] cmd_wr_cmd;
   input wire dma_wr_ready;
+  output wire cmd_st_valid;
+  output wire [WCMD_W-1:0] cmd_st_cmd;
+  input wire dma_st_ready;
   output wire cmd_cmp_valid;
   output wire [CCMD_W-1:0] cmd_cmp_cmd;
   input wire opf_cmp_ready;
@@ -115,12 +124,15 @@ module wf_cmd (
   input wire dma_wr_done;
   input wire dma_wr_done_err;
   input wire [NPU_TAG_W-1:0] dma_wr_done_tag;
+  input wire dma_wr_done_status;
   input wire dma_idle;
   input wire post_idle;
   output wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   output wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
   output wire [SPAD_WGT_SLOTS-1:0] tok_wgt_full;
+  output wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_act_rows;
   input wire [SPAD_ACT_SLOTS-1:0] dma_act_fill;
+  input wire [SPAD_ACT_SLOTS-1:0] dma_act_row;
   input wire [SPAD_ACT_SLOTS-1:0] dma_act_release;
   input wire [SPAD_WGT_SLOTS-1:0] dma_wgt_fill;
   input wire [SPAD_ACT_SLOTS-1:0] post_act_fill;
@@ -246,7 +258,6 @@ module wf_cmd (
 
   // Tiling sequencer
   wire [1:0] entry_free;
-  wire [1:0] entry_settled;
   wire seq_rd_valid;
   wire [RCMD_W-1:0] seq_rd_cmd;
   wire seq_rd_ready;
@@ -259,31 +270,30 @@ module wf_cmd (
   wire seq_start;
 
   wf_cmd_seq u_seq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clr          (cmd_clear),
-      .flush        (cmd_flush),
-      .err_valid    (err_valid),
-      .err_tag      (err_tag),
-      .in_valid     (layer_valid),
-      .in_ready     (layer_ready),
-      .in_ctx       (layer_ctx),
-      .entry_free   (entry_free),
-      .entry_settled(entry_settled),
-      .start_valid  (seq_start),
-      .rd_valid     (seq_rd_valid),
-      .rd_cmd       (seq_rd_cmd),
-      .rd_ready     (seq_rd_ready),
-      .wr_valid     (seq_wr_valid),
-      .wr_cmd       (seq_wr_cmd),
-      .wr_last      (seq_wr_last),
-      .wr_ready     (seq_wr_ready),
-      .cmp_valid    (cmd_cmp_valid),
-      .cmp_cmd      (cmd_cmp_cmd),
-      .cmp_ready    (opf_cmp_ready),
-      .tok_act_use  (tok_act_use),
-      .stores_done  (stores_done),
-      .busy         (seq_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (cmd_clear),
+      .flush      (cmd_flush),
+      .err_valid  (err_valid),
+      .err_tag    (err_tag),
+      .in_valid   (layer_valid),
+      .in_ready   (layer_ready),
+      .in_ctx     (layer_ctx),
+      .entry_free (entry_free),
+      .start_valid(seq_start),
+      .rd_valid   (seq_rd_valid),
+      .rd_cmd     (seq_rd_cmd),
+      .rd_ready   (seq_rd_ready),
+      .wr_valid   (seq_wr_valid),
+      .wr_cmd     (seq_wr_cmd),
+      .wr_last    (seq_wr_last),
+      .wr_ready   (seq_wr_ready),
+      .cmp_valid  (cmd_cmp_valid),
+      .cmp_cmd    (cmd_cmp_cmd),
+      .cmp_ready  (opf_cmp_ready),
+      .tok_act_use(tok_act_use),
+      .stores_done(stores_done),
+      .busy       (seq_busy)
   );
 
   // Share the read channel, descriptor fetches first
@@ -306,30 +316,13 @@ module wf_cmd (
     end
   end
 
-  // Share the write channel, status records first
-  wire status_valid;
-  wire [WCMD_W-1:0] status_cmd;
-  wire status_ready;
+  // Stores go out once the response tracker has room
   wire track_ready;
-  reg wr_lock;
-  reg wr_owner_seq;
-  wire wr_sel_seq = wr_lock ? wr_owner_seq : !status_valid;
   wire wr_push = cmd_wr_valid && dma_wr_ready;
 
-  assign cmd_wr_valid = (wr_sel_seq ? seq_wr_valid : status_valid) && track_ready;
-  assign cmd_wr_cmd   = wr_sel_seq ? seq_wr_cmd : status_cmd;
-  assign status_ready = wr_push && !wr_sel_seq;
-  assign seq_wr_ready = wr_push && wr_sel_seq;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_lock      <= 1'b0;
-      wr_owner_seq <= 1'b0;
-    end else begin
-      wr_lock      <= cmd_wr_valid && !dma_wr_ready && !cmd_clear;
-      wr_owner_seq <= wr_sel_seq;
-    end
-  end
+  assign cmd_wr_valid = seq_wr_valid && track_ready;
+  assign cmd_wr_cmd   = seq_wr_cmd;
+  assign seq_wr_ready = wr_push;
 
   // Counters and status write-back
   wire stat_earlier_busy;
@@ -347,17 +340,16 @@ module wf_cmd (
       .start_last          (layer_last),
       .start_time          (layer_start),
       .entry_free          (entry_free),
-      .entry_settled       (entry_settled),
       .wr_push             (wr_push),
-      .wr_push_kind        (cmd_wr_cmd[WCMD_KIND_LSB]),
       .wr_push_tag         (cmd_wr_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]),
-      .wr_push_last        (wr_sel_seq && seq_wr_last),
+      .wr_push_last        (seq_wr_last),
       .wr_track_ready      (track_ready),
-      .status_valid        (status_valid),
-      .status_cmd          (status_cmd),
-      .status_ready        (status_ready),
+      .status_valid        (cmd_st_valid),
+      .status_cmd          (cmd_st_cmd),
+      .status_ready        (dma_st_ready),
       .dma_wr_done         (dma_wr_done),
       .dma_wr_done_err     (dma_wr_done_err),
+      .dma_wr_done_status  (dma_wr_done_status),
       .post_layer_done     (post_layer_done),
       .post_layer_done_tag (post_layer_done_tag),
       .tenc_stat_step      (tenc_stat_step),
@@ -392,6 +384,17 @@ module wf_cmd (
       .tok_act_use    (tok_act_use),
       .tok_act_full   (tok_act_full),
       .tok_wgt_full   (tok_wgt_full)
+  );
+
+  // Landed rows of the slots
+  wf_cmd_rows u_rows (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clr            (cmd_clear),
+      .dma_act_row    (dma_act_row),
+      .opf_act_release(opf_act_release),
+      .dma_act_release(dma_act_release),
+      .tok_act_rows   (tok_act_rows)
   );
 
   // Pick the earliest of this cycle's errors

@@ -11,7 +11,6 @@ module wf_cmd_seq (
     in_ready,
     in_ctx,
     entry_free,
-    entry_settled,
     start_valid,
     rd_valid,
     rd_cmd,
@@ -77,7 +76,6 @@ module wf_cmd_seq (
   output wire in_ready;
   input wire [LCTX_W-1:0] in_ctx;
   input wire [1:0] entry_free;
-  input wire [1:0] entry_settled;
   output wire start_valid;
   output reg rd_valid;
   output reg [RCMD_W-1:0] rd_cmd;
@@ -146,6 +144,7 @@ module wf_cmd_seq (
   reg seq_gt_first;
   reg seq_gt_last;
   reg seq_g_multi;
+  reg seq_wgt_early;
   reg [WORDS_W-1:0] seq_tile_words;
   reg [WORDS_W-1:0] seq_total_words;
   reg [WORDS_W-1:0] seq_wgt_off;
@@ -259,7 +258,9 @@ module wf_cmd_seq (
 
         S_RT_ROWS: seq_state <= S_RT_MUL;
 
-        S_RT_MUL: seq_state <= ctx_cas_in ? S_GT_CALC : S_ACT_TICKET;
+        // Load the first weight tile ahead of the first input rows, so that the first
+        // step waits only for the rows it reads
+        S_RT_MUL: seq_state <= (ctx_cas_in || (seq_rt_first && !ctx_fc)) ? S_GT_CALC : S_ACT_TICKET;
 
         S_ACT_TICKET: if (in_pending != TICKET_LIMIT) seq_state <= S_FENCE_END;
 
@@ -278,7 +279,7 @@ module wf_cmd_seq (
         S_ACT_SEND: begin
           if (rd_ready) begin
             rd_valid  <= 1'b0;
-            seq_state <= ctx_fc ? S_FCW_CALC : S_GT_CALC;
+            seq_state <= (ctx_fc || seq_wgt_early) ? S_CMP_TICKET : S_GT_CALC;
           end
         end
 
@@ -295,7 +296,7 @@ module wf_cmd_seq (
         S_WGT_SEND: begin
           if (rd_ready) begin
             rd_valid  <= 1'b0;
-            seq_state <= S_CMP_TICKET;
+            seq_state <= seq_wgt_early ? S_ACT_TICKET : S_CMP_TICKET;
           end
         end
 
@@ -312,7 +313,8 @@ module wf_cmd_seq (
         S_CMP_SEND: begin
           if (cmp_ready) begin
             cmp_valid <= 1'b0;
-            if (!seq_gt_last) seq_state <= S_GT_CALC;
+            if (ctx_fc) seq_state <= S_FCW_CALC;
+            else if (!seq_gt_last) seq_state <= S_GT_CALC;
             else if (ctx_cas_out) seq_state <= S_RT_NEXT;
             else seq_state <= S_ST_ADDR;
           end
@@ -320,11 +322,9 @@ module wf_cmd_seq (
 
         S_ST_ADDR: seq_state <= S_ST_BUILD;
 
-        // Hold the store until the previous layer's status write is queued, because a
-        // failing layer's store would otherwise block that write inside the DMA
         S_ST_BUILD: begin
           if (seq_stop) seq_state <= S_HALT;
-          else if (entry_settled[!ctx_tag[0]]) begin
+          else begin
             wr_valid  <= 1'b1;
             seq_state <= S_ST_SEND;
           end
@@ -353,8 +353,8 @@ module wf_cmd_seq (
 
         S_FCW_SEND: begin
           if (rd_ready) begin
-            rd_valid <= 1'b0;
-            seq_state <= (seq_wgt_off + seq_wgt_words >= seq_total_words) ? S_CMP_TICKET : S_FCW_CALC;
+            rd_valid  <= 1'b0;
+            seq_state <= (seq_wgt_off + seq_wgt_words >= seq_total_words) ? S_ST_ADDR : S_FCW_CALC;
           end
         end
 
@@ -411,10 +411,11 @@ module wf_cmd_seq (
       end
 
       S_RT_MUL: begin
-        seq_act_off  <= seq_in_row0 * ctx_in_pitch;
+        seq_wgt_early <= seq_rt_first && !ctx_cas_in && !ctx_fc;
+        seq_act_off <= seq_in_row0 * ctx_in_pitch;
         seq_act_span <= seq_in_rows * ctx_in_pitch;
-        seq_st_off   <= seq_st_row0 * ctx_out_pitch;
-        seq_st_span  <= seq_st_rows * ctx_out_pitch;
+        seq_st_off <= seq_st_row0 * ctx_out_pitch;
+        seq_st_span <= seq_st_rows * ctx_out_pitch;
       end
 
       S_ACT_TICKET: begin
@@ -423,6 +424,8 @@ module wf_cmd_seq (
       end
 
       S_FENCE_END: seq_load_hi <= {1'b0, seq_load_lo} + {8'd0, seq_load_len};
+
+      S_ACT_SEND: if (rd_ready) seq_wgt_early <= 1'b0;
 
       S_GT_CALC: begin
         seq_groups <= (tile_groups_wide < groups_left) ? ctx_tile_groups : groups_left[7:0];
@@ -582,7 +585,7 @@ module wf_cmd_seq (
       cmp_cmd[CCMD_IN_RELEASE_LSB] <= seq_gt_last;
       cmp_cmd[CCMD_G0_LSB+:CCMD_G0_W] <= seq_g0;
       cmp_cmd[CCMD_GROUPS_LSB+:CCMD_GROUPS_W] <= seq_groups;
-      cmp_cmd[CCMD_WGT_SLOT_LSB] <= seq_wgt_slot;
+      cmp_cmd[CCMD_WGT_SLOT_LSB] <= ctx_fc ? seq_wgt_ptr : seq_wgt_slot;
       cmp_cmd[CCMD_WGT_RELEASE_LSB] <= seq_g_multi || seq_rt_last;
       cmp_cmd[CCMD_OUT_SLOT_LSB+:CCMD_OUT_SLOT_W] <= seq_out_slot;
       cmp_cmd[CCMD_OUT_TICKET_LSB+:CCMD_OUT_TICKET_W] <= seq_out_ticket;
@@ -594,7 +597,7 @@ module wf_cmd_seq (
   end
 
   always @(posedge clk) begin
-    if ((seq_state == S_ST_BUILD) && !seq_stop && entry_settled[!ctx_tag[0]]) begin
+    if ((seq_state == S_ST_BUILD) && !seq_stop) begin
       wr_cmd <= {WCMD_W{1'b0}};
       wr_cmd[WCMD_KIND_LSB+:WCMD_KIND_W] <= WCMD_TILE;
       wr_cmd[WCMD_TAG_LSB+:WCMD_TAG_W] <= ctx_tag;

@@ -11,9 +11,7 @@ module wf_cmd_stat (
     start_last,
     start_time,
     entry_free,
-    entry_settled,
     wr_push,
-    wr_push_kind,
     wr_push_tag,
     wr_push_last,
     wr_track_ready,
@@ -22,6 +20,7 @@ module wf_cmd_stat (
     status_ready,
     dma_wr_done,
     dma_wr_done_err,
+    dma_wr_done_status,
     post_layer_done,
     post_layer_done_tag,
     tenc_stat_step,
@@ -50,7 +49,10 @@ module wf_cmd_stat (
 
   localparam integer ENTRIES = 2;
   localparam integer TRACK_DEPTH = 16;
-  localparam integer TRACK_W = 1 + 1 + NPU_TAG_W;
+  localparam integer TRACK_W = 1 + NPU_TAG_W;
+  localparam integer STATUS_DEPTH = 2;
+  localparam integer STATUS_W = 1 + NPU_TAG_W + AXI_ADDR_W + WCMD_DATA_W;
+  localparam integer SENT_DEPTH = AXI_WR_OUTSTANDING;
   localparam integer NUM_W = RCMD_FENCE_W;
 
   input wire clk;
@@ -63,17 +65,16 @@ module wf_cmd_stat (
   input wire start_last;
   input wire [31:0] start_time;
   output wire [ENTRIES-1:0] entry_free;
-  output wire [ENTRIES-1:0] entry_settled;
   input wire wr_push;
-  input wire wr_push_kind;
   input wire [NPU_TAG_W-1:0] wr_push_tag;
   input wire wr_push_last;
   output wire wr_track_ready;
-  output reg status_valid;
+  output wire status_valid;
   output reg [WCMD_W-1:0] status_cmd;
   input wire status_ready;
   input wire dma_wr_done;
   input wire dma_wr_done_err;
+  input wire dma_wr_done_status;
   input wire post_layer_done;
   input wire [NPU_TAG_W-1:0] post_layer_done_tag;
   input wire tenc_stat_step;
@@ -119,6 +120,8 @@ module wf_cmd_stat (
   reg build_pending;
   reg build_entry;
   reg [31:0] build_total;
+  reg status_last;
+  reg status_held;
 
   // Register the engine statistics
   reg tenc_step_s1;
@@ -157,11 +160,11 @@ module wf_cmd_stat (
   wire idle_dma_wait = opf_wait_dma_s1 || (tenc_wait_drain_s1 && post_wait_slot_s1);
   wire idle_post_wait = !opf_wait_dma_s1 && tenc_wait_drain_s1 && !post_wait_slot_s1;
 
-  // Track write commands until their responses
-  wire track_kind;
+  // Track store commands until their responses
+  wire track_valid;
+  wire done_tile = dma_wr_done && !dma_wr_done_status && track_valid;
   wire track_last;
   wire [NPU_TAG_W-1:0] track_tag;
-  wire track_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(TRACK_DEPTH):0] track_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -175,25 +178,86 @@ module wf_cmd_stat (
       .clr     (clr),
       .wr_valid(wr_push),
       .wr_ready(wr_track_ready),
-      .wr_data ({wr_push_kind, wr_push_last, wr_push_tag}),
+      .wr_data ({wr_push_last, wr_push_tag}),
       .rd_valid(track_valid),
-      .rd_ready(dma_wr_done),
-      .rd_data ({track_kind, track_last, track_tag}),
+      .rd_ready(done_tile),
+      .rd_data ({track_last, track_tag}),
       .level   (track_level)
   );
 
-  wire done_pop = dma_wr_done && track_valid;
-  wire done_tile = done_pop && (track_kind == WCMD_TILE);
-  wire done_status = done_pop && (track_kind == WCMD_STATUS);
   wire done_entry = track_tag[0];
   wire post_entry = post_layer_done_tag[0];
-  wire [NPU_TAG_W-1:0] done_gap = track_tag - err_tag;
+
+  // Queue built status records
+  wire stq_ready;
+  wire stq_valid;
+  wire stq_pop;
+  wire stq_last;
+  wire [NPU_TAG_W-1:0] stq_tag;
+  wire [AXI_ADDR_W-1:0] stq_addr;
+  wire [WCMD_DATA_W-1:0] stq_data;
+  wire [STATUS_W-1:0] stq_record;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(STATUS_DEPTH):0] stq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wf_fifo #(
+      .WIDTH(STATUS_W),
+      .DEPTH(STATUS_DEPTH)
+  ) u_status_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clr     (clr),
+      .wr_valid(build_pending),
+      .wr_ready(stq_ready),
+      .wr_data (stq_record),
+      .rd_valid(stq_valid),
+      .rd_ready(stq_pop),
+      .rd_data ({stq_last, stq_tag, stq_addr, stq_data}),
+      .level   (stq_level)
+  );
+
+  // Track status records handed to the DMA until their responses
+  wire sent_ready;
+  wire sent_valid;
+  wire sent_last;
+  wire [NPU_TAG_W-1:0] sent_tag;
+  wire done_status = dma_wr_done && dma_wr_done_status && sent_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(SENT_DEPTH):0] sent_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wf_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(SENT_DEPTH)
+  ) u_sent (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clr     (clr),
+      .wr_valid(status_valid && status_ready),
+      .wr_ready(sent_ready),
+      .wr_data ({status_last, status_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]}),
+      .rd_valid(sent_valid),
+      .rd_ready(done_status),
+      .rd_data ({sent_last, sent_tag}),
+      .level   (sent_level)
+  );
+
+  // Send a queued record unless its layer is at or after a failed one
+  wire [NPU_TAG_W-1:0] stq_gap = stq_tag - err_tag;
+  wire stq_before_err = !err_valid || stq_gap[NPU_TAG_W-1];
+  wire status_load = stq_valid && stq_before_err && (!status_held || status_ready);
+
+  assign stq_pop = status_load;
+  assign status_valid = status_held && sent_ready;
+
+  wire [NPU_TAG_W-1:0] done_gap = sent_tag - err_tag;
   wire done_before_err = !err_valid || done_gap[NPU_TAG_W-1];
 
   // Pick the next layer to end, in layer order
   wire [NPU_TAG_W-1:0] end_gap = ent_tag[end_ptr] - err_tag;
   wire end_go = ent_valid[end_ptr] && ent_end_seen[end_ptr] && !ent_ended[end_ptr] &&
-      !build_pending && !status_valid && (!err_valid || end_gap[NPU_TAG_W-1]);
+      !build_pending && stq_ready && (!err_valid || end_gap[NPU_TAG_W-1]);
   wire [31:0] end_base = ent_first[end_ptr] ? ent_start[end_ptr] : last_end;
 
   wire [NPU_TAG_W-1:0] start_tag = start_ctx[LCTX_TAG_LSB+:LCTX_TAG_W];
@@ -224,7 +288,7 @@ module wf_cmd_stat (
       build_pending <= 1'b0;
       build_entry   <= 1'b0;
       build_total   <= 32'd0;
-      status_valid  <= 1'b0;
+      status_held   <= 1'b0;
       stores_done   <= {NUM_W{1'b0}};
       job_done      <= 1'b0;
       cas_hold      <= {SPAD_ACT_SLOTS{1'b0}};
@@ -234,7 +298,7 @@ module wf_cmd_stat (
       ent_ended     <= {ENTRIES{1'b0}};
       end_ptr       <= 1'b0;
       build_pending <= 1'b0;
-      status_valid  <= 1'b0;
+      status_held   <= 1'b0;
       stores_done   <= {NUM_W{1'b0}};
       job_done      <= 1'b0;
       cas_hold      <= {SPAD_ACT_SLOTS{1'b0}};
@@ -265,16 +329,17 @@ module wf_cmd_stat (
         end_ptr            <= !end_ptr;
       end
 
+      // Free the entry once its record is queued
       if (build_pending) begin
         build_pending <= 1'b0;
-        status_valid  <= 1'b1;
-      end else if (status_valid && status_ready) status_valid <= 1'b0;
-
-      // Retire a layer when its status write has its response
-      if (done_status && ent_valid[done_entry] && (ent_tag[done_entry] == track_tag)) begin
-        ent_valid[done_entry] <= 1'b0;
-        job_done <= ent_last[done_entry] && !dma_wr_done_err && done_before_err;
+        ent_valid[build_entry] <= 1'b0;
       end
+
+      if (status_load) status_held <= 1'b1;
+      else if (status_ready) status_held <= 1'b0;
+
+      // Complete a job at the OKAY response of its last status record
+      if (done_status) job_done <= sent_last && !dma_wr_done_err && done_before_err;
 
       cas_hold <= (cas_hold & ~hold_clear) | hold_set;
     end
@@ -318,33 +383,41 @@ module wf_cmd_stat (
   end
 
   // Status record, word 0 in the low bits
+  assign stq_record = {
+    ent_last[build_entry],
+    ent_tag[build_entry],
+    ent_desc_addr[build_entry] + DESC_STAT_OFFSET,
+    ent_pairs_hi[build_entry],
+    ent_pairs_lo[build_entry],
+    ent_steps[build_entry],
+    ent_post_wait[build_entry],
+    ent_dma_wait[build_entry],
+    ent_stepping[build_entry],
+    build_total,
+    {24'd0, CODE_OK}
+  };
+
   always @(posedge clk) begin
-    if (build_pending) begin
+    if (status_load) begin
       status_cmd <= {WCMD_W{1'b0}};
       status_cmd[WCMD_KIND_LSB+:WCMD_KIND_W] <= WCMD_STATUS;
-      status_cmd[WCMD_TAG_LSB+:WCMD_TAG_W] <= ent_tag[build_entry];
-      status_cmd[WCMD_ADDR_LSB+:WCMD_ADDR_W] <= ent_desc_addr[build_entry] + DESC_STAT_OFFSET;
-      status_cmd[WCMD_DATA_LSB+:WCMD_DATA_W] <= {
-        ent_pairs_hi[build_entry],
-        ent_pairs_lo[build_entry],
-        ent_steps[build_entry],
-        ent_post_wait[build_entry],
-        ent_dma_wait[build_entry],
-        ent_stepping[build_entry],
-        build_total,
-        {24'd0, CODE_OK}
-      };
+      status_cmd[WCMD_TAG_LSB+:WCMD_TAG_W] <= stq_tag;
+      status_cmd[WCMD_ADDR_LSB+:WCMD_ADDR_W] <= stq_addr;
+      status_cmd[WCMD_DATA_LSB+:WCMD_DATA_W] <= stq_data;
+      status_last <= stq_last;
     end
   end
 
-  // Layers still owed before the failing one
+  // Layers and records still owed before the failing one
   wire [NPU_TAG_W-1:0] gap0 = ent_tag[0] - err_tag;
   wire [NPU_TAG_W-1:0] gap1 = ent_tag[1] - err_tag;
+  wire [NPU_TAG_W-1:0] held_gap = status_cmd[WCMD_TAG_LSB+:WCMD_TAG_W] - err_tag;
 
-  assign earlier_busy = (ent_valid[0] && gap0[NPU_TAG_W-1]) || (ent_valid[1] && gap1[NPU_TAG_W-1]);
-  assign active = |ent_valid;
+  assign earlier_busy = (ent_valid[0] && gap0[NPU_TAG_W-1]) || (ent_valid[1] && gap1[NPU_TAG_W-1]) ||
+      (stq_valid && stq_gap[NPU_TAG_W-1]) ||
+      (status_held && held_gap[NPU_TAG_W-1]) || (sent_valid && done_gap[NPU_TAG_W-1]);
+  assign active = (|ent_valid) || stq_valid || status_held || sent_valid;
   assign entry_free = ~ent_valid;
-  assign entry_settled = ~ent_valid | (ent_ended & {ENTRIES{!build_pending && !status_valid}});
 
   wire [ENTRIES-1:0] ent_running = ent_valid & ~ent_ended;
 

@@ -9,6 +9,9 @@ module wf_dma (
     cmd_wr_valid,
     cmd_wr_cmd,
     dma_wr_ready,
+    cmd_st_valid,
+    cmd_st_cmd,
+    dma_st_ready,
     dma_desc_valid,
     dma_desc_data,
     dma_rd_err,
@@ -16,6 +19,7 @@ module wf_dma (
     dma_wr_done,
     dma_wr_done_err,
     dma_wr_done_tag,
+    dma_wr_done_status,
     cmd_flush,
     cmd_clear,
     dma_idle,
@@ -23,6 +27,7 @@ module wf_dma (
     tok_act_full,
     tok_wgt_full,
     dma_act_fill,
+    dma_act_row,
     dma_act_release,
     dma_wgt_fill,
     dma_act_wr_valid,
@@ -93,6 +98,9 @@ module wf_dma (
   input wire cmd_wr_valid;
   input wire [WCMD_W-1:0] cmd_wr_cmd;
   output wire dma_wr_ready;
+  input wire cmd_st_valid;
+  input wire [WCMD_W-1:0] cmd_st_cmd;
+  output wire dma_st_ready;
   output wire dma_desc_valid;
   output wire [4*AXI_DATA_W-1:0] dma_desc_data;
   output wire dma_rd_err;
@@ -100,6 +108,7 @@ module wf_dma (
   output wire dma_wr_done;
   output wire dma_wr_done_err;
   output wire [NPU_TAG_W-1:0] dma_wr_done_tag;
+  output wire dma_wr_done_status;
   input wire cmd_flush;
   input wire cmd_clear;
   output wire dma_idle;
@@ -107,6 +116,7 @@ module wf_dma (
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
   input wire [SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   output wire [SPAD_ACT_SLOTS-1:0] dma_act_fill;
+  output wire [SPAD_ACT_SLOTS-1:0] dma_act_row;
   output wire [SPAD_ACT_SLOTS-1:0] dma_act_release;
   output wire [SPAD_WGT_SLOTS-1:0] dma_wgt_fill;
   output wire dma_act_wr_valid;
@@ -207,6 +217,7 @@ module wf_dma (
       .tok_act_full         (tok_act_full),
       .tok_wgt_full         (tok_wgt_full),
       .dma_act_fill         (dma_act_fill),
+      .dma_act_row          (dma_act_row),
       .dma_wgt_fill         (dma_wgt_fill),
       .dma_act_wr_valid     (dma_act_wr_valid),
       .dma_act_wr_bank      (dma_act_wr_bank),
@@ -237,9 +248,13 @@ module wf_dma (
       .cmd_wr_valid          (cmd_wr_valid),
       .cmd_wr_cmd            (cmd_wr_cmd),
       .dma_wr_ready          (dma_wr_ready),
+      .cmd_st_valid          (cmd_st_valid),
+      .cmd_st_cmd            (cmd_st_cmd),
+      .dma_st_ready          (dma_st_ready),
       .dma_wr_done           (dma_wr_done),
       .dma_wr_done_err       (dma_wr_done_err),
       .dma_wr_done_tag       (dma_wr_done_tag),
+      .dma_wr_done_status    (dma_wr_done_status),
       .cmd_flush             (cmd_flush),
       .cmd_clear             (cmd_clear),
       .dma_stores_done       (dma_stores_done),

@@ -18,6 +18,7 @@ module wf_dma_rd (
     tok_act_full,
     tok_wgt_full,
     dma_act_fill,
+    dma_act_row,
     dma_wgt_fill,
     dma_act_wr_valid,
     dma_act_wr_bank,
@@ -64,6 +65,7 @@ module wf_dma_rd (
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
   input wire [SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   output wire [SPAD_ACT_SLOTS-1:0] dma_act_fill;
+  output wire [SPAD_ACT_SLOTS-1:0] dma_act_row;
   output wire [SPAD_WGT_SLOTS-1:0] dma_wgt_fill;
   output wire dma_act_wr_valid;
   output wire [2:0] dma_act_wr_bank;
@@ -475,6 +477,7 @@ module wf_dma_rd (
       .dma_desc_valid       (dma_desc_valid),
       .dma_desc_data        (dma_desc_data),
       .route_act_fill       (route_act_fill),
+      .route_act_row        (dma_act_row),
       .route_wgt_fill       (route_wgt_fill),
       .dma_act_wr_valid     (dma_act_wr_valid),
       .dma_act_wr_bank      (dma_act_wr_bank),

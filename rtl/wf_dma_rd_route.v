@@ -18,6 +18,7 @@ module wf_dma_rd_route (
     dma_desc_valid,
     dma_desc_data,
     route_act_fill,
+    route_act_row,
     route_wgt_fill,
     dma_act_wr_valid,
     dma_act_wr_bank,
@@ -55,6 +56,7 @@ module wf_dma_rd_route (
   output reg dma_desc_valid;
   output reg [4*AXI_DATA_W-1:0] dma_desc_data;
   output reg [SPAD_ACT_SLOTS-1:0] route_act_fill;
+  output reg [SPAD_ACT_SLOTS-1:0] route_act_row;
   output reg [SPAD_WGT_SLOTS-1:0] route_wgt_fill;
   output wire dma_act_wr_valid;
   output wire [2:0] dma_act_wr_bank;
@@ -103,6 +105,7 @@ module wf_dma_rd_route (
   reg out_valid;
   reg out_wgt;
   reg out_last;
+  reg out_row_end;
   reg [RCMD_SLOT_W-1:0] out_slot;
   reg [2:0] out_bank;
   reg [SPAD_ACT_AW-1:0] out_addr;
@@ -114,13 +117,16 @@ module wf_dma_rd_route (
   reg [CNT_W-1:0] wgt_outst[0:SPAD_WGT_BANKS-1];
   reg [CNT_W-1:0] wgt_pend[0:SPAD_WGT_BANKS-1];
   reg act_armed;
+  reg act_trk_fill;
+  reg act_trk_row;
   reg wgt_armed;
   reg [RCMD_SLOT_W-1:0] act_trk_slot;
   reg wgt_trk_slot;
 
-  // Hold the last write of a command while the previous fill of that kind is
-  // still counting, so that one tracker per kind is enough.
-  wire act_hold = out_last && act_armed;
+  // Hold the last write of a command or of an input row while the previous fill or
+  // row of that kind is still counting, so that one tracker per kind is enough.
+  wire act_mark = out_last || out_row_end;
+  wire act_hold = act_mark && act_armed;
   wire wgt_hold = out_last && wgt_armed;
 
   assign dma_act_wr_valid = out_valid && !out_wgt && !act_hold;
@@ -232,18 +238,20 @@ module wf_dma_rd_route (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-      out_wgt   <= 1'b0;
-      out_last  <= 1'b0;
-      out_slot  <= {RCMD_SLOT_W{1'b0}};
-      out_bank  <= 3'd0;
-      out_addr  <= {SPAD_ACT_AW{1'b0}};
+      out_wgt <= 1'b0;
+      out_last <= 1'b0;
+      out_row_end <= 1'b0;
+      out_slot <= {RCMD_SLOT_W{1'b0}};
+      out_bank <= 3'd0;
+      out_addr <= {SPAD_ACT_AW{1'b0}};
     end else if (cmd_clear) begin
       out_valid <= 1'b0;
     end else if (out_free) begin
       out_valid <= word_take;
       if (word_take) begin
-        out_wgt  <= rt_is_wgt;
+        out_wgt <= rt_is_wgt;
         out_last <= cmd_end;
+        out_row_end <= rt_is_act && w_last && x_last;
         out_slot <= rt_slot;
         out_bank <= map_bank;
         out_addr <= map_addr;
@@ -302,10 +310,13 @@ module wf_dma_rd_route (
         wgt_pend[b]  <= {CNT_W{1'b0}};
       end
       act_armed      <= 1'b0;
+      act_trk_fill   <= 1'b0;
+      act_trk_row    <= 1'b0;
       wgt_armed      <= 1'b0;
       act_trk_slot   <= {RCMD_SLOT_W{1'b0}};
       wgt_trk_slot   <= 1'b0;
       route_act_fill <= {SPAD_ACT_SLOTS{1'b0}};
+      route_act_row  <= {SPAD_ACT_SLOTS{1'b0}};
       route_wgt_fill <= {SPAD_WGT_SLOTS{1'b0}};
     end else if (cmd_clear) begin
       for (b = 0; b < SPAD_ACT_BANKS; b = b + 1) begin
@@ -317,29 +328,37 @@ module wf_dma_rd_route (
         wgt_pend[b]  <= {CNT_W{1'b0}};
       end
       act_armed      <= 1'b0;
+      act_trk_fill   <= 1'b0;
+      act_trk_row    <= 1'b0;
       wgt_armed      <= 1'b0;
       route_act_fill <= {SPAD_ACT_SLOTS{1'b0}};
+      route_act_row  <= {SPAD_ACT_SLOTS{1'b0}};
       route_wgt_fill <= {SPAD_WGT_SLOTS{1'b0}};
     end else begin
       route_act_fill <= {SPAD_ACT_SLOTS{1'b0}};
+      route_act_row  <= {SPAD_ACT_SLOTS{1'b0}};
       route_wgt_fill <= {SPAD_WGT_SLOTS{1'b0}};
 
       // Snapshot every bank count at the last write of a command
       for (b = 0; b < SPAD_ACT_BANKS; b = b + 1) begin
         act_outst[b] <= act_outst_next[b];
-        act_pend[b]  <= (act_fire && out_last) ? act_outst_next[b] : act_pend_next[b];
+        act_pend[b]  <= (act_fire && act_mark) ? act_outst_next[b] : act_pend_next[b];
       end
       for (b = 0; b < SPAD_WGT_BANKS; b = b + 1) begin
         wgt_outst[b] <= wgt_outst_next[b];
         wgt_pend[b]  <= (wgt_fire && out_last) ? wgt_outst_next[b] : wgt_pend_next[b];
       end
 
-      if (act_fire && out_last) begin
+      // Publish an input row, and the fill with the last one, once its writes are done
+      if (act_fire && act_mark) begin
         act_armed    <= 1'b1;
+        act_trk_fill <= out_last;
+        act_trk_row  <= out_row_end;
         act_trk_slot <= out_slot;
       end else if (act_armed && act_all_zero) begin
         act_armed                    <= 1'b0;
-        route_act_fill[act_trk_slot] <= 1'b1;
+        route_act_fill[act_trk_slot] <= act_trk_fill;
+        route_act_row[act_trk_slot]  <= act_trk_row;
       end
 
       if (wgt_fire && out_last) begin

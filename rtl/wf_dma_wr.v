@@ -6,9 +6,13 @@ module wf_dma_wr (
     cmd_wr_valid,
     cmd_wr_cmd,
     dma_wr_ready,
+    cmd_st_valid,
+    cmd_st_cmd,
+    dma_st_ready,
     dma_wr_done,
     dma_wr_done_err,
     dma_wr_done_tag,
+    dma_wr_done_status,
     cmd_flush,
     cmd_clear,
     dma_stores_done,
@@ -45,9 +49,13 @@ module wf_dma_wr (
   input wire cmd_wr_valid;
   input wire [WCMD_W-1:0] cmd_wr_cmd;
   output wire dma_wr_ready;
+  input wire cmd_st_valid;
+  input wire [WCMD_W-1:0] cmd_st_cmd;
+  output wire dma_st_ready;
   output reg dma_wr_done;
   output reg dma_wr_done_err;
   output reg [WCMD_TAG_W-1:0] dma_wr_done_tag;
+  output reg dma_wr_done_status;
   input wire cmd_flush;
   input wire cmd_clear;
   output reg [7:0] dma_stores_done;
@@ -136,6 +144,9 @@ module wf_dma_wr (
       .wq_valid              (wq_valid),
       .wq_cmd                (wq_cmd),
       .wq_pop                (wq_pop),
+      .st_valid              (cmd_st_valid),
+      .st_cmd                (cmd_st_cmd),
+      .st_pop                (dma_st_ready),
       .tok_act_use           (tok_act_use),
       .tok_act_full          (tok_act_full),
       .dma_act_release       (dma_act_release),
@@ -341,12 +352,13 @@ module wf_dma_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_ready_q       <= 1'b0;
-      b_err_acc       <= 1'b0;
-      dma_wr_done     <= 1'b0;
-      dma_wr_done_err <= 1'b0;
-      dma_wr_done_tag <= {WCMD_TAG_W{1'b0}};
-      dma_stores_done <= 8'd0;
+      b_ready_q          <= 1'b0;
+      b_err_acc          <= 1'b0;
+      dma_wr_done        <= 1'b0;
+      dma_wr_done_err    <= 1'b0;
+      dma_wr_done_tag    <= {WCMD_TAG_W{1'b0}};
+      dma_wr_done_status <= 1'b0;
+      dma_stores_done    <= 8'd0;
     end else if (cmd_clear) begin
       b_ready_q       <= 1'b1;
       b_err_acc       <= 1'b0;
@@ -357,19 +369,21 @@ module wf_dma_wr (
       dma_wr_done <= 1'b0;
       if (bq_pop) begin
         if (bq_last) begin
-          b_err_acc       <= 1'b0;
-          dma_wr_done     <= 1'b1;
-          dma_wr_done_err <= b_err_acc || b_err;
-          dma_wr_done_tag <= bq_info[WCMD_TAG_W:1];
+          b_err_acc          <= 1'b0;
+          dma_wr_done        <= 1'b1;
+          dma_wr_done_err    <= b_err_acc || b_err;
+          dma_wr_done_tag    <= bq_info[WCMD_TAG_W:1];
+          dma_wr_done_status <= !bq_tile;
           if (bq_tile) dma_stores_done <= dma_stores_done + 8'd1;
         end else begin
           b_err_acc <= b_err_acc || b_err;
         end
       end else if (seq_empty_done) begin
-        dma_wr_done     <= 1'b1;
-        dma_wr_done_err <= 1'b0;
-        dma_wr_done_tag <= seq_empty_tag;
-        dma_stores_done <= dma_stores_done + 8'd1;
+        dma_wr_done        <= 1'b1;
+        dma_wr_done_err    <= 1'b0;
+        dma_wr_done_tag    <= seq_empty_tag;
+        dma_wr_done_status <= 1'b0;
+        dma_stores_done    <= dma_stores_done + 8'd1;
       end
     end
   end

@@ -8,6 +8,9 @@ module wf_dma_wr_seq (
     wq_valid,
     wq_cmd,
     wq_pop,
+    st_valid,
+    st_cmd,
+    st_pop,
     tok_act_use,
     tok_act_full,
     dma_act_release,
@@ -42,8 +45,14 @@ module wf_dma_wr_seq (
   input wire cmd_flush;
   input wire cmd_clear;
   input wire wq_valid;
+  // Stores leave the kind and data fields unused, status records the layout fields
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WCMD_W-1:0] wq_cmd;
   output wire wq_pop;
+  input wire st_valid;
+  input wire [WCMD_W-1:0] st_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire st_pop;
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
   output reg [SPAD_ACT_SLOTS-1:0] dma_act_release;
@@ -67,7 +76,8 @@ module wf_dma_wr_seq (
 
   localparam integer INFL_W = 4;
   localparam [INFL_W-1:0] INFL_ONE = 1;
-  localparam [WCMD_WPP_W-1:0] STATUS_WPP_M1 = 3;
+  localparam [1:0] STATUS_LAST_WORD = 2'd3;
+  localparam [3:0] STATUS_LEN_M1 = 4'd3;
 
   localparam [2:0] SQ_IDLE = 3'd0;
   localparam [2:0] SQ_WAIT = 3'd1;
@@ -76,11 +86,9 @@ module wf_dma_wr_seq (
   localparam [2:0] SQ_QUIET = 3'd4;
 
   reg [2:0] sq_state;
-  reg sq_status;
   reg [WCMD_TAG_W-1:0] sq_tag;
   reg [WCMD_SLOT_W-1:0] sq_slot;
   reg [WCMD_TICKET_W-1:0] sq_ticket;
-  reg [WCMD_DATA_W-1:0] sq_data;
   reg [WCMD_NG_W-1:0] sq_ng;
   reg [WCMD_RW_W-1:0] sq_rw;
   reg [AXI_ADDR_W-1:0] sq_pix8;
@@ -109,6 +117,13 @@ module wf_dma_wr_seq (
   reg [SPAD_ACT_AW-1:0] req_addr;
   reg [INFL_W-1:0] sq_inflight;
 
+  // Status record in progress
+  reg st_busy;
+  reg [1:0] st_word;
+  reg [WCMD_TAG_W-1:0] st_tag;
+  reg [AXI_ADDR_W-1:0] st_addr;
+  reg [WCMD_DATA_W-1:0] st_data;
+
   wire [SPAD_TICKET_W-1:0] sq_use = tok_act_use[sq_slot*SPAD_TICKET_W+:SPAD_TICKET_W];
   wire sq_tok_ok = (sq_use == sq_ticket) && tok_act_full[sq_slot];
   wire req_fire = req_valid && spad_dma_rd_ready;
@@ -124,37 +139,73 @@ module wf_dma_wr_seq (
   wire page_end = (sq_soc_word[11:3] == 9'h1ff);
   wire burst_end = (sq_beat == 4'hf) || page_end || run_end;
 
-  // Generate one word when the buffer, the burst queue and the read port allow
-  wire gen = (sq_state == SQ_RUN) && !cmd_flush && wbuf_room && seq_burst_ready &&
-             (sq_status || req_free);
+  // Take a status record between store bursts, once the last store word is buffered,
+  // so that its words never land inside a store burst in the data buffer
+  wire st_take = st_valid && !st_busy && !cmd_flush && sq_reads_done &&
+                 ((sq_state != SQ_RUN) || (sq_beat == 4'd0));
+  wire st_gen = st_busy && !cmd_flush && wbuf_room && seq_burst_ready;
+  wire st_end = (st_word == STATUS_LAST_WORD);
+
+  // Generate one store word when the buffer, the burst queue and the read port allow.
+  // A waiting status record stops the store at its next burst boundary, so that the
+  // store's reads drain and the record is not starved.
+  wire st_wait = st_valid && (sq_beat == 4'd0);
+  wire gen = (sq_state == SQ_RUN) && !cmd_flush && wbuf_room && seq_burst_ready && req_free &&
+             !st_busy && !st_wait;
 
   assign wq_pop = (sq_state == SQ_IDLE) && wq_valid && !cmd_flush;
-  assign seq_reserve = gen;
+  assign st_pop = st_take;
+  assign seq_reserve = gen || st_gen;
 
-  assign seq_burst_valid = gen && burst_end;
-  assign seq_burst = {
-    (sq_beat == 4'd0) ? sq_soc_word : sq_burst_addr, sq_beat, cmd_last, sq_tag, !sq_status
+  assign seq_burst_valid = (gen && burst_end) || (st_gen && st_end);
+  assign seq_burst = st_busy ? {st_addr, STATUS_LEN_M1, 1'b1, st_tag, 1'b0} : {
+    (sq_beat == 4'd0) ? sq_soc_word : sq_burst_addr, sq_beat, cmd_last, sq_tag, 1'b1
   };
 
-  assign seq_push = (gen && sq_status) || spad_dma_rd_data_valid;
+  assign seq_push = st_gen || spad_dma_rd_data_valid;
   assign seq_push_data = spad_dma_rd_data_valid ? spad_dma_rd_data :
-                                                  sq_data[sq_w[1:0]*AXI_DATA_W+:AXI_DATA_W];
+                                                  st_data[st_word*AXI_DATA_W+:AXI_DATA_W];
 
   assign dma_act_rd_valid = req_valid;
   assign dma_act_rd_bank = req_bank;
   assign dma_act_rd_addr = req_addr;
 
-  assign seq_idle = sq_reads_done;
+  assign seq_idle = sq_reads_done && !st_busy;
+
+  // Status record words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_busy <= 1'b0;
+      st_word <= 2'd0;
+      st_tag  <= {WCMD_TAG_W{1'b0}};
+      st_addr <= {AXI_ADDR_W{1'b0}};
+    end else if (cmd_clear) begin
+      st_busy <= 1'b0;
+      st_word <= 2'd0;
+    end else begin
+      if (st_take) begin
+        st_busy <= 1'b1;
+        st_word <= 2'd0;
+        st_tag  <= st_cmd[WCMD_TAG_LSB+:WCMD_TAG_W];
+        st_addr <= st_cmd[WCMD_ADDR_LSB+:WCMD_ADDR_W];
+      end else if (st_gen) begin
+        st_word <= st_word + 2'd1;
+        if (st_end) st_busy <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_take) st_data <= st_cmd[WCMD_DATA_LSB+:WCMD_DATA_W];
+  end
 
   // Sequence commands
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_state        <= SQ_IDLE;
-      sq_status       <= 1'b0;
       sq_tag          <= {WCMD_TAG_W{1'b0}};
       sq_slot         <= {WCMD_SLOT_W{1'b0}};
       sq_ticket       <= {WCMD_TICKET_W{1'b0}};
-      sq_data         <= {WCMD_DATA_W{1'b0}};
       sq_ng           <= {WCMD_NG_W{1'b0}};
       sq_rw           <= {WCMD_RW_W{1'b0}};
       sq_pix8         <= {AXI_ADDR_W{1'b0}};
@@ -190,11 +241,9 @@ module wf_dma_wr_seq (
         // Latch the command
         SQ_IDLE: begin
           if (wq_pop) begin
-            sq_status <= (wq_cmd[WCMD_KIND_LSB+:WCMD_KIND_W] == WCMD_STATUS);
             sq_tag <= wq_cmd[WCMD_TAG_LSB+:WCMD_TAG_W];
             sq_slot <= wq_cmd[WCMD_SLOT_LSB+:WCMD_SLOT_W];
             sq_ticket <= wq_cmd[WCMD_TICKET_LSB+:WCMD_TICKET_W];
-            sq_data <= wq_cmd[WCMD_DATA_LSB+:WCMD_DATA_W];
             sq_ng <= wq_cmd[WCMD_NG_LSB+:WCMD_NG_W];
             sq_rw <= wq_cmd[WCMD_RW_LSB+:WCMD_RW_W];
             sq_pix8 <= {
@@ -213,37 +262,21 @@ module wf_dma_wr_seq (
             sq_r <= {WCMD_ROWS_W{1'b0}};
             sq_woff <= {SPAD_ACT_AW{1'b0}};
             sq_beat <= 4'd0;
-            if (wq_cmd[WCMD_KIND_LSB+:WCMD_KIND_W] == WCMD_STATUS) begin
-              sq_wpp_m1  <= STATUS_WPP_M1;
-              sq_pix_m1  <= {WCMD_PIXELS_W{1'b0}};
-              sq_rows_m1 <= {WCMD_ROWS_W{1'b0}};
-              sq_contig  <= 1'b1;
-              sq_empty   <= 1'b0;
-            end else begin
-              sq_wpp_m1 <= wq_cmd[WCMD_WPP_LSB+:WCMD_WPP_W] - {{(WCMD_WPP_W - 1) {1'b0}}, 1'b1};
-              sq_pix_m1  <= wq_cmd[WCMD_PIXELS_LSB+:WCMD_PIXELS_W] -
-                            {{(WCMD_PIXELS_W - 1) {1'b0}}, 1'b1};
-              sq_rows_m1 <= wq_cmd[WCMD_ROWS_LSB+:WCMD_ROWS_W] - {{(WCMD_ROWS_W - 1) {1'b0}}, 1'b1};
-              sq_contig  <= ({3'd0, wq_cmd[WCMD_PIX_LSB+:WCMD_PIX_W]} ==
-                             wq_cmd[WCMD_WPP_LSB+:WCMD_WPP_W]);
-              sq_empty   <= (wq_cmd[WCMD_ROWS_LSB+:WCMD_ROWS_W] == {WCMD_ROWS_W{1'b0}}) ||
-                            (wq_cmd[WCMD_PIXELS_LSB+:WCMD_PIXELS_W] == {WCMD_PIXELS_W{1'b0}}) ||
-                            (wq_cmd[WCMD_WPP_LSB+:WCMD_WPP_W] == {WCMD_WPP_W{1'b0}});
-            end
+            sq_wpp_m1 <= wq_cmd[WCMD_WPP_LSB+:WCMD_WPP_W] - {{(WCMD_WPP_W - 1) {1'b0}}, 1'b1};
+            sq_pix_m1 <= wq_cmd[WCMD_PIXELS_LSB+:WCMD_PIXELS_W] -
+                         {{(WCMD_PIXELS_W - 1) {1'b0}}, 1'b1};
+            sq_rows_m1 <= wq_cmd[WCMD_ROWS_LSB+:WCMD_ROWS_W] - {{(WCMD_ROWS_W - 1) {1'b0}}, 1'b1};
+            sq_contig <= ({3'd0, wq_cmd[WCMD_PIX_LSB+:WCMD_PIX_W]} ==
+                          wq_cmd[WCMD_WPP_LSB+:WCMD_WPP_W]);
+            sq_empty <= (wq_cmd[WCMD_ROWS_LSB+:WCMD_ROWS_W] == {WCMD_ROWS_W{1'b0}}) ||
+                        (wq_cmd[WCMD_PIXELS_LSB+:WCMD_PIXELS_W] == {WCMD_PIXELS_W{1'b0}}) ||
+                        (wq_cmd[WCMD_WPP_LSB+:WCMD_WPP_W] == {WCMD_WPP_W{1'b0}});
             sq_state <= SQ_WAIT;
           end
         end
 
-        // Wait for the slot token, or for earlier tile reads before a status record
-        SQ_WAIT: begin
-          if (!cmd_flush) begin
-            if (sq_status) begin
-              if (sq_reads_done) sq_state <= SQ_RUN;
-            end else if (sq_tok_ok) begin
-              sq_state <= sq_empty ? SQ_QUIET : SQ_RUN;
-            end
-          end
-        end
+        // Wait for the slot token
+        SQ_WAIT: if (!cmd_flush && sq_tok_ok) sq_state <= sq_empty ? SQ_QUIET : SQ_RUN;
 
         // Step through the words in SoC order
         SQ_RUN: begin
@@ -270,7 +303,7 @@ module wf_dma_wr_seq (
                 sq_soc_word <= sq_soc_row + sq_pitch8;
               end
             end
-            if (cmd_last) sq_state <= sq_status ? SQ_IDLE : SQ_DRAIN;
+            if (cmd_last) sq_state <= SQ_DRAIN;
           end
         end
 
@@ -308,8 +341,8 @@ module wf_dma_wr_seq (
       req_valid   <= 1'b0;
       sq_inflight <= {INFL_W{1'b0}};
     end else begin
-      if (req_free) req_valid <= gen && !sq_status;
-      if (gen && !sq_status) begin
+      if (req_free) req_valid <= gen;
+      if (gen) begin
         req_bank <= sq_x[2:0] + sq_w[2:0];
         req_addr <= sq_row_base + sq_woff + {3'd0, sq_x[9:3]};
       end

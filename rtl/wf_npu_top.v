@@ -101,6 +101,9 @@ module wf_npu_top (
   wire               cmd_wr_valid;
   wire [WCMD_W-1:0]  cmd_wr_cmd;
   wire               dma_wr_ready;
+  wire               cmd_st_valid;
+  wire [WCMD_W-1:0]  cmd_st_cmd;
+  wire               dma_st_ready;
   wire               cmd_cmp_valid;
   wire [CCMD_W-1:0]  cmd_cmp_cmd;
   wire               opf_cmp_ready;
@@ -113,11 +116,14 @@ module wf_npu_top (
   wire         dma_wr_done;
   wire         dma_wr_done_err;
   wire [3:0]   dma_wr_done_tag;
+  wire         dma_wr_done_status;
   wire         dma_idle;
 
   // Slot tokens
   wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   wire [SPAD_ACT_SLOTS-1:0]               tok_act_full;
+  wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0]   tok_act_rows;
+  wire [SPAD_ACT_SLOTS-1:0]               dma_act_row;
   wire [SPAD_WGT_SLOTS-1:0]               tok_wgt_full;
   wire [SPAD_ACT_SLOTS-1:0]               dma_act_fill;
   wire [SPAD_ACT_SLOTS-1:0]               dma_act_release;
@@ -268,6 +274,9 @@ module wf_npu_top (
       .cmd_wr_valid         (cmd_wr_valid),
       .cmd_wr_cmd           (cmd_wr_cmd),
       .dma_wr_ready         (dma_wr_ready),
+      .cmd_st_valid         (cmd_st_valid),
+      .cmd_st_cmd           (cmd_st_cmd),
+      .dma_st_ready         (dma_st_ready),
       .cmd_cmp_valid        (cmd_cmp_valid),
       .cmd_cmp_cmd          (cmd_cmp_cmd),
       .opf_cmp_ready        (opf_cmp_ready),
@@ -278,12 +287,15 @@ module wf_npu_top (
       .dma_wr_done          (dma_wr_done),
       .dma_wr_done_err      (dma_wr_done_err),
       .dma_wr_done_tag      (dma_wr_done_tag),
+      .dma_wr_done_status   (dma_wr_done_status),
       .dma_idle             (dma_idle),
       .post_idle            (post_idle),
       .tok_act_use          (tok_act_use),
       .tok_act_full         (tok_act_full),
       .tok_wgt_full         (tok_wgt_full),
+      .tok_act_rows         (tok_act_rows),
       .dma_act_fill         (dma_act_fill),
+      .dma_act_row          (dma_act_row),
       .dma_act_release      (dma_act_release),
       .dma_wgt_fill         (dma_wgt_fill),
       .post_act_fill        (post_act_fill),
@@ -314,6 +326,9 @@ module wf_npu_top (
       .cmd_wr_valid           (cmd_wr_valid),
       .cmd_wr_cmd             (cmd_wr_cmd),
       .dma_wr_ready           (dma_wr_ready),
+      .cmd_st_valid           (cmd_st_valid),
+      .cmd_st_cmd             (cmd_st_cmd),
+      .dma_st_ready           (dma_st_ready),
       .dma_desc_valid         (dma_desc_valid),
       .dma_desc_data          (dma_desc_data),
       .dma_rd_err             (dma_rd_err),
@@ -321,6 +336,7 @@ module wf_npu_top (
       .dma_wr_done            (dma_wr_done),
       .dma_wr_done_err        (dma_wr_done_err),
       .dma_wr_done_tag        (dma_wr_done_tag),
+      .dma_wr_done_status     (dma_wr_done_status),
       .cmd_flush              (cmd_flush),
       .cmd_clear              (cmd_clear),
       .dma_idle               (dma_idle),
@@ -328,6 +344,7 @@ module wf_npu_top (
       .tok_act_full           (tok_act_full),
       .tok_wgt_full           (tok_wgt_full),
       .dma_act_fill           (dma_act_fill),
+      .dma_act_row            (dma_act_row),
       .dma_act_release        (dma_act_release),
       .dma_wgt_fill           (dma_wgt_fill),
       .dma_act_wr_valid       (dma_act_wr_valid),
@@ -431,6 +448,7 @@ module wf_npu_top (
       .cmd_clear         (cmd_clear),
       .tok_act_use       (tok_act_use),
       .tok_act_full      (tok_act_full),
+      .tok_act_rows      (tok_act_rows),
       .tok_wgt_full      (tok_wgt_full),
       .opf_act_release   (opf_act_release),
       .opf_wgt_release   (opf_wgt_release),

@@ -10,6 +10,7 @@ module wf_opf (
     cmd_clear,
     tok_act_use,
     tok_act_full,
+    tok_act_rows,
     tok_wgt_full,
     opf_act_release,
     opf_wgt_release,
@@ -75,7 +76,8 @@ module wf_opf (
   localparam integer STEP_FC = 0;
   localparam integer STEP_S2 = 1;
   localparam integer STEP_ROW_OK = 2;
-  localparam integer STEP_ADDR_LSB = 3;
+  localparam integer STEP_NEED_LSB = 3;
+  localparam integer STEP_ADDR_LSB = STEP_NEED_LSB + SPAD_ROWS_W + 1;
   localparam integer STEP_IX0_LSB = STEP_ADDR_LSB + SPAD_ACT_AW;
   localparam integer STEP_IN_W_LSB = STEP_IX0_LSB + OPF_POS_W;
   localparam integer STEP_NCOLS_LSB = STEP_IN_W_LSB + LCTX_IN_W_W;
@@ -109,6 +111,7 @@ module wf_opf (
   input wire cmd_clear;
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
+  input wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_act_rows;
   input wire [SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   output wire [SPAD_ACT_SLOTS-1:0] opf_act_release;
   output wire [SPAD_WGT_SLOTS-1:0] opf_wgt_release;
@@ -175,6 +178,7 @@ module wf_opf (
   wire opf_walk_wgt16;
   wire opf_walk_s2;
   wire opf_walk_row_ok;
+  wire [SPAD_ROWS_W:0] opf_walk_need;
   wire [SPAD_ACT_AW-1:0] opf_walk_addr;
   wire [OPF_POS_W-1:0] opf_walk_ix0;
   wire [LCTX_IN_W_W-1:0] opf_walk_in_w;
@@ -223,6 +227,7 @@ module wf_opf (
       .walk_step_wgt16     (opf_walk_wgt16),
       .walk_step_s2        (opf_walk_s2),
       .walk_step_row_ok    (opf_walk_row_ok),
+      .walk_step_need      (opf_walk_need),
       .walk_step_addr      (opf_walk_addr),
       .walk_step_ix0       (opf_walk_ix0),
       .walk_step_in_w      (opf_walk_in_w),
@@ -275,6 +280,7 @@ module wf_opf (
   assign opf_step_in[STEP_FC] = opf_walk_fc;
   assign opf_step_in[STEP_S2] = opf_walk_s2;
   assign opf_step_in[STEP_ROW_OK] = opf_walk_row_ok;
+  assign opf_step_in[STEP_NEED_LSB+:SPAD_ROWS_W+1] = opf_walk_need;
   assign opf_step_in[STEP_ADDR_LSB+:SPAD_ACT_AW] = opf_walk_addr;
   assign opf_step_in[STEP_IX0_LSB+:OPF_POS_W] = opf_walk_ix0;
   assign opf_step_in[STEP_IN_W_LSB+:LCTX_IN_W_W] = opf_walk_in_w;
@@ -386,6 +392,7 @@ module wf_opf (
       .act_step_fc        (opf_step[STEP_FC]),
       .act_step_s2        (opf_step[STEP_S2]),
       .act_step_row_ok    (opf_step[STEP_ROW_OK]),
+      .act_step_need      (opf_step[STEP_NEED_LSB+:SPAD_ROWS_W+1]),
       .act_step_addr      (opf_step[STEP_ADDR_LSB+:SPAD_ACT_AW]),
       .act_step_ix0       (opf_step[STEP_IX0_LSB+:OPF_POS_W]),
       .act_step_in_w      (opf_step[STEP_IN_W_LSB+:LCTX_IN_W_W]),
@@ -401,6 +408,7 @@ module wf_opf (
       .act_step_info      (opf_step[STEP_INFO_LSB+:INFO_W]),
       .tok_act_use        (tok_act_use),
       .tok_act_full       (tok_act_full),
+      .tok_act_rows       (tok_act_rows),
       .opf_act_rd_en      (opf_act_rd_en),
       .opf_act_rd_addr    (opf_act_rd_addr),
       .spad_act_rd_data   (spad_act_rd_data),

@@ -11,6 +11,7 @@ module wf_opf_act (
     act_step_fc,
     act_step_s2,
     act_step_row_ok,
+    act_step_need,
     act_step_addr,
     act_step_ix0,
     act_step_in_w,
@@ -26,6 +27,7 @@ module wf_opf_act (
     act_step_info,
     tok_act_use,
     tok_act_full,
+    tok_act_rows,
     opf_act_rd_en,
     opf_act_rd_addr,
     spad_act_rd_data,
@@ -66,6 +68,7 @@ module wf_opf_act (
   input wire act_step_fc;
   input wire act_step_s2;
   input wire act_step_row_ok;
+  input wire [SPAD_ROWS_W:0] act_step_need;
   input wire [SPAD_ACT_AW-1:0] act_step_addr;
   input wire [ACT_POS_W-1:0] act_step_ix0;
   input wire [LCTX_IN_W_W-1:0] act_step_in_w;
@@ -81,6 +84,7 @@ module wf_opf_act (
   input wire [INFO_W-1:0] act_step_info;
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
+  input wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_act_rows;
   output reg [SPAD_ACT_BANKS-1:0] opf_act_rd_en;
   output reg [SPAD_ACT_BANKS*SPAD_ACT_AW-1:0] opf_act_rd_addr;
   input wire [SPAD_ACT_BANKS*SPAD_WORD_W-1:0] spad_act_rd_data;
@@ -110,6 +114,7 @@ module wf_opf_act (
   reg [CCMD_IN_SLOT_W-1:0] act_slot_s1;
   reg [CCMD_IN_TICKET_W-1:0] act_ticket_s1;
   reg act_release_s1;
+  reg [SPAD_ROWS_W:0] act_need_s1;
   reg [NPU_TAG_W-1:0] act_tag_s1;
   reg [ACT_ENT_W-1:0] act_entry_s1;
 
@@ -148,9 +153,13 @@ module wf_opf_act (
   reg [ACT_ENT_W-1:0] act_rd_ptr;
   reg [ACT_ENT_W:0] act_count;
 
-  // Check the input slot token
+  // Check the input slot token and the landed rows. The step that releases the slot
+  // waits for the fill, so that a release never comes before it.
   wire [SPAD_TICKET_W-1:0] act_use_sel = tok_act_use[act_slot_s1*SPAD_TICKET_W+:SPAD_TICKET_W];
-  wire act_tok_ok = (act_use_sel == act_ticket_s1) && tok_act_full[act_slot_s1];
+  wire [SPAD_ROWS_W-1:0] act_rows_sel = tok_act_rows[act_slot_s1*SPAD_ROWS_W+:SPAD_ROWS_W];
+  wire act_rows_ok = !act_release_s1 && !act_need_s1[SPAD_ROWS_W] &&
+      (act_rows_sel >= act_need_s1[SPAD_ROWS_W-1:0]);
+  wire act_tok_ok = (act_use_sel == act_ticket_s1) && (tok_act_full[act_slot_s1] || act_rows_ok);
 
   wire [1:0] act_plane_end = (act_planes_s1 <= 3'd1) ? 2'd0 : act_planes_s1[1:0] - 2'd1;
   wire act_plane_last = (act_plane_s1 == act_plane_end);
@@ -223,6 +232,7 @@ module wf_opf_act (
       act_slot_s1 <= {CCMD_IN_SLOT_W{1'b0}};
       act_ticket_s1 <= {CCMD_IN_TICKET_W{1'b0}};
       act_release_s1 <= 1'b0;
+      act_need_s1 <= {(SPAD_ROWS_W + 1) {1'b0}};
       act_tag_s1 <= {NPU_TAG_W{1'b0}};
       act_entry_s1 <= {ACT_ENT_W{1'b0}};
       opf_act_rd_en <= {SPAD_ACT_BANKS{1'b0}};
@@ -254,6 +264,7 @@ module wf_opf_act (
         act_slot_s1 <= act_step_in_slot;
         act_ticket_s1 <= act_step_in_ticket;
         act_release_s1 <= act_step_release;
+        act_need_s1 <= act_step_need;
         act_tag_s1 <= act_step_tag;
         act_entry_s1 <= act_wr_ptr;
       end else if (act_fire) begin

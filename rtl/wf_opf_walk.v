@@ -16,6 +16,7 @@ module wf_opf_walk (
     walk_step_wgt16,
     walk_step_s2,
     walk_step_row_ok,
+    walk_step_need,
     walk_step_addr,
     walk_step_ix0,
     walk_step_in_w,
@@ -87,6 +88,7 @@ module wf_opf_walk (
   output wire walk_step_wgt16;
   output wire walk_step_s2;
   output wire walk_step_row_ok;
+  output wire [SPAD_ROWS_W:0] walk_step_need;
   output wire [SPAD_ACT_AW-1:0] walk_step_addr;
   output wire [OPF_POS_W-1:0] walk_step_ix0;
   output wire [LCTX_IN_W_W-1:0] walk_step_in_w;
@@ -124,6 +126,7 @@ module wf_opf_walk (
   wire cmd_act16 = walk_cmd[CCMD_CTX_LSB+LCTX_ACT16_LSB];
   wire cmd_wgt16 = walk_cmd[CCMD_CTX_LSB+LCTX_WGT16_LSB];
   wire cmd_s2 = walk_cmd[CCMD_CTX_LSB+LCTX_S2_LSB];
+  wire cmd_cas_in = walk_cmd[CCMD_CTX_LSB+LCTX_CAS_IN_LSB];
   wire [LCTX_KH_W-1:0] cmd_kh = walk_cmd[CCMD_CTX_LSB+LCTX_KH_LSB+:LCTX_KH_W];
   wire [LCTX_KW_W-1:0] cmd_kw = walk_cmd[CCMD_CTX_LSB+LCTX_KW_LSB+:LCTX_KW_W];
   wire [LCTX_PAD_T_W-1:0] cmd_pad_t = walk_cmd[CCMD_CTX_LSB+LCTX_PAD_T_LSB+:LCTX_PAD_T_W];
@@ -181,6 +184,8 @@ module wf_opf_walk (
   reg [OPF_POS_W-1:0] walk_x0s;
   reg [OPF_POS_W-1:0] walk_iy_pass;
   reg [OPF_POS_W-1:0] walk_iy_start;
+  reg [SPAD_ROWS_W:0] walk_need_pass;
+  reg [SPAD_ROWS_W:0] walk_need_start;
   reg [LCTX_KH_W-1:0] walk_ky;
   reg [LCTX_KW_W-1:0] walk_kx;
   reg [LCTX_CPK_W-1:0] walk_cg;
@@ -225,6 +230,11 @@ module wf_opf_walk (
       walk_row_delta;
   wire walk_iy_inside = !walk_iy[OPF_POS_W-1] &&
       (walk_iy < {{(OPF_POS_W - LCTX_IN_H_W) {1'b0}}, cmd_in_h});
+
+  // Count the slot rows a step needs, or flag that it needs the whole slot
+  wire [SPAD_ROWS_W:0] walk_need_rows = walk_need_pass + {{(SPAD_ROWS_W + 1 - LCTX_KH_W) {1'b0}}, walk_ky} +
+      walk_row_delta[SPAD_ROWS_W:0];
+  wire walk_need_full = cmd_fc || cmd_cas_in;
 
   // Count word planes of this chunk
   wire [OPF_WORD_W-1:0] walk_cg_ext = {{(OPF_WORD_W - LCTX_CPK_W) {1'b0}}, walk_cg};
@@ -291,6 +301,8 @@ module wf_opf_walk (
   assign walk_step_wgt16 = cmd_wgt16;
   assign walk_step_s2 = cmd_s2 && !cmd_fc;
   assign walk_step_row_ok = cmd_fc || walk_iy_inside;
+  assign walk_step_need = walk_need_full ? {1'b1, {SPAD_ROWS_W{1'b0}}} :
+      (walk_iy_inside ? {1'b0, walk_need_rows[SPAD_ROWS_W-1:0]} : {(SPAD_ROWS_W + 1) {1'b0}});
   assign walk_step_addr = cmd_fc ? walk_addr_fc : walk_addr_conv;
   assign walk_step_ix0 = cmd_fc ? {OPF_POS_W{1'b0}} : walk_ix0;
   assign walk_step_in_w = cmd_in_w;
@@ -365,6 +377,8 @@ module wf_opf_walk (
       {{(SPAD_ACT_AW - LCTX_PAD_T_W) {1'b0}}, cmd_pad_t} - cmd_in_row0;
   wire [OPF_POS_W-1:0] walk_y0_pos = cmd_s2 ? {1'b0, cmd_y0, 1'b0} : {2'b00, cmd_y0};
   wire [OPF_POS_W-1:0] walk_iy0 = walk_y0_pos - {{(OPF_POS_W - LCTX_PAD_T_W) {1'b0}}, cmd_pad_t};
+  wire [OPF_POS_W-1:0] walk_row0_pos = {{(OPF_POS_W - CCMD_IN_ROW0_W) {1'b0}}, cmd_in_row0};
+  wire [OPF_POS_W-1:0] walk_need0 = walk_iy0 - walk_row0_pos + 1'b1;
   wire [CCMD_Y0_W:0] walk_rows_eff = cmd_fc ? {{CCMD_Y0_W{1'b0}}, 1'b1} :
       {{(CCMD_Y0_W + 1 - CCMD_ROWS_W) {1'b0}}, cmd_rows};
 
@@ -387,6 +401,8 @@ module wf_opf_walk (
       walk_x0s <= {OPF_POS_W{1'b0}};
       walk_iy_pass <= {OPF_POS_W{1'b0}};
       walk_iy_start <= {OPF_POS_W{1'b0}};
+      walk_need_pass <= {(SPAD_ROWS_W + 1) {1'b0}};
+      walk_need_start <= {(SPAD_ROWS_W + 1) {1'b0}};
       walk_ky <= {LCTX_KH_W{1'b0}};
       walk_kx <= {LCTX_KW_W{1'b0}};
       walk_cg <= {LCTX_CPK_W{1'b0}};
@@ -423,6 +439,8 @@ module wf_opf_walk (
             walk_x0s <= {OPF_POS_W{1'b0}};
             walk_iy_pass <= walk_iy0;
             walk_iy_start <= walk_iy0;
+            walk_need_pass <= walk_need0[SPAD_ROWS_W:0];
+            walk_need_start <= walk_need0[SPAD_ROWS_W:0];
             walk_ky <= {LCTX_KH_W{1'b0}};
             walk_kx <= {LCTX_KW_W{1'b0}};
             walk_cg <= {LCTX_CPK_W{1'b0}};
@@ -499,10 +517,12 @@ module wf_opf_walk (
                 if (!walk_y_last) begin
                   walk_yp <= walk_yp_pair[CCMD_Y0_W-1:0];
                   walk_iy_pass <= walk_iy_pass + (cmd_s2 ? 12'd4 : 12'd2);
+                  walk_need_pass <= walk_need_pass + (cmd_s2 ? 9'd4 : 9'd2);
                   walk_rowbase_pass <= walk_rowbase_pass + (walk_rw_ext << (cmd_s2 ? 2 : 1));
                 end else begin
                   walk_yp <= cmd_y0;
                   walk_iy_pass <= walk_iy_start;
+                  walk_need_pass <= walk_need_start;
                   walk_rowbase_pass <= walk_rowbase_cmd;
                   if (!walk_g_last) begin
                     walk_g <= walk_g + 1'b1;

@@ -32,6 +32,14 @@ module wf_cmd_chk #(
     input logic [          3:0] dma_act_release,
     input logic [          1:0] dma_wgt_fill,
     input logic [          1:0] opf_wgt_release,
+    input logic [         31:0] tok_act_rows,
+    input logic [          3:0] dma_act_row,
+    input logic                 cmd_st_valid,
+    input logic [WCMD_BITS-1:0] cmd_st_cmd,
+    input logic                 dma_st_ready,
+    input logic                 dma_wr_done,
+    input logic                 dma_wr_done_err,
+    input logic                 dma_wr_done_status,
     input logic                 cmd_ev_job_done,
     input logic                 cmd_ev_error,
     input logic                 cmd_ev_abort_done
@@ -80,6 +88,45 @@ module wf_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) (opf_wgt_release & ~tok_wgt_full) == 2'd0)
   else $error("weight slot released while empty");
 
+  // Landed rows only go to a slot that is being filled, and never pass the slot size
+  a_row_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) (dma_act_row & tok_act_full) == 4'd0)
+  else $error("row landed in a full slot");
+
+  a_row_release :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      (dma_act_row & (opf_act_release | dma_act_release)) == 4'd0)
+  else $error("row landed in the cycle of a release");
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < 4; gs++) begin : gen_rows
+      a_rows_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+          tok_act_rows[gs*8+:8] <= 8'd192)
+      else $error("slot %0d counts more rows than it holds", gs);
+
+      a_rows_cleared :
+      assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+          opf_act_release[gs] || dma_act_release[gs] |=> tok_act_rows[gs*8+:8] == 8'd0)
+      else $error("slot %0d rows not cleared by its release", gs);
+    end
+  endgenerate
+
+  // Status records: stable until taken, and a job completes only at an OKAY record response
+  a_st_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_st_valid && !dma_st_ready |=> cmd_st_valid && $stable(
+      cmd_st_cmd
+  ))
+  else $error("status record dropped or changed before ready");
+
+  a_job_done_status :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ev_job_done |-> $past(
+      dma_wr_done && dma_wr_done_status && !dma_wr_done_err
+  ))
+  else $error("job done without an OKAY status record response");
+
   // Command channels hold valid and payload until taken
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
@@ -122,34 +169,42 @@ bind wf_cmd wf_cmd_chk #(
     .WCMD_BITS(WCMD_W),
     .CCMD_BITS(CCMD_W)
 ) u_cmd_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .cmd_clear        (cmd_clear),
-    .dma_idle         (dma_idle),
-    .post_idle        (post_idle),
-    .cmd_qlevel       (cmd_qlevel),
-    .queue_valid      (queue_valid),
-    .queue_ready      (queue_ready),
-    .regs_push_valid  (regs_push_valid),
-    .cmd_push_err     (cmd_push_err),
-    .cmd_rd_valid     (cmd_rd_valid),
-    .cmd_rd_cmd       (cmd_rd_cmd),
-    .dma_rd_ready     (dma_rd_ready),
-    .cmd_wr_valid     (cmd_wr_valid),
-    .cmd_wr_cmd       (cmd_wr_cmd),
-    .dma_wr_ready     (dma_wr_ready),
-    .cmd_cmp_valid    (cmd_cmp_valid),
-    .cmd_cmp_cmd      (cmd_cmp_cmd),
-    .opf_cmp_ready    (opf_cmp_ready),
-    .tok_act_full     (tok_act_full),
-    .tok_wgt_full     (tok_wgt_full),
-    .dma_act_fill     (dma_act_fill),
-    .post_act_fill    (post_act_fill),
-    .opf_act_release  (opf_act_release),
-    .dma_act_release  (dma_act_release),
-    .dma_wgt_fill     (dma_wgt_fill),
-    .opf_wgt_release  (opf_wgt_release),
-    .cmd_ev_job_done  (cmd_ev_job_done),
-    .cmd_ev_error     (cmd_ev_error),
-    .cmd_ev_abort_done(cmd_ev_abort_done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cmd_clear         (cmd_clear),
+    .dma_idle          (dma_idle),
+    .post_idle         (post_idle),
+    .cmd_qlevel        (cmd_qlevel),
+    .queue_valid       (queue_valid),
+    .queue_ready       (queue_ready),
+    .regs_push_valid   (regs_push_valid),
+    .cmd_push_err      (cmd_push_err),
+    .cmd_rd_valid      (cmd_rd_valid),
+    .cmd_rd_cmd        (cmd_rd_cmd),
+    .dma_rd_ready      (dma_rd_ready),
+    .cmd_wr_valid      (cmd_wr_valid),
+    .cmd_wr_cmd        (cmd_wr_cmd),
+    .dma_wr_ready      (dma_wr_ready),
+    .cmd_cmp_valid     (cmd_cmp_valid),
+    .cmd_cmp_cmd       (cmd_cmp_cmd),
+    .opf_cmp_ready     (opf_cmp_ready),
+    .tok_act_full      (tok_act_full),
+    .tok_wgt_full      (tok_wgt_full),
+    .dma_act_fill      (dma_act_fill),
+    .post_act_fill     (post_act_fill),
+    .opf_act_release   (opf_act_release),
+    .dma_act_release   (dma_act_release),
+    .dma_wgt_fill      (dma_wgt_fill),
+    .opf_wgt_release   (opf_wgt_release),
+    .tok_act_rows      (tok_act_rows),
+    .dma_act_row       (dma_act_row),
+    .cmd_st_valid      (cmd_st_valid),
+    .cmd_st_cmd        (cmd_st_cmd),
+    .dma_st_ready      (dma_st_ready),
+    .dma_wr_done       (dma_wr_done),
+    .dma_wr_done_err   (dma_wr_done_err),
+    .dma_wr_done_status(dma_wr_done_status),
+    .cmd_ev_job_done   (cmd_ev_job_done),
+    .cmd_ev_error      (cmd_ev_error),
+    .cmd_ev_abort_done (cmd_ev_abort_done)
 );

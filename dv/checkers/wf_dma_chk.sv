@@ -38,6 +38,11 @@ module wf_dma_chk #(
     input logic [          3:0] bq_level,
     input logic                 pend_push,
     input logic                 pend_ready,
+    input logic [         41:0] pend_burst,
+    input logic                 st_take,
+    input logic                 st_busy,
+    input logic [          3:0] st_store_beat,
+    input logic                 st_reads_done,
     input logic [          6:0] rd_reserved,
     input logic [          6:0] rbuf_level,
     input logic                 rbuf_push,
@@ -205,6 +210,17 @@ module wf_dma_chk #(
     end
   end
 
+  // Status records enter the burst queue whole, between store bursts
+  a_status_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      pend_push && !pend_burst[0] |-> pend_burst[6+:4] == 4'd3 && pend_burst[5] && st_busy)
+  else $error("wf_dma_chk: status burst pushed with %0d beats", pend_burst[6+:4] + 1);
+
+  a_status_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      st_take |-> st_store_beat == 4'd0 && st_reads_done && !st_busy)
+  else $error("wf_dma_chk: status record taken inside a store burst");
+
   a_flush_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(arvalid) |-> !$past(cmd_flush))
   else $error("wf_dma_chk: new read address during a flush");
@@ -264,6 +280,11 @@ bind wf_dma wf_dma_chk #(
     .bq_level       (u_wr.bq_level),
     .pend_push      (u_wr.seq_burst_valid),
     .pend_ready     (u_wr.seq_burst_ready),
+    .pend_burst     (u_wr.seq_burst),
+    .st_take        (u_wr.u_seq.st_take),
+    .st_busy        (u_wr.u_seq.st_busy),
+    .st_store_beat  (u_wr.u_seq.sq_beat),
+    .st_reads_done  (u_wr.u_seq.sq_reads_done),
     .rd_reserved    (u_rd.ag_reserved),
     .rbuf_level     (u_rd.rbuf_level),
     .rbuf_push      (u_rd.r_fire),

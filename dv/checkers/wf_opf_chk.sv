@@ -12,6 +12,7 @@ module wf_opf_chk #(
     input logic cmd_clear,
     input logic [11:0] tok_act_use,
     input logic [3:0] tok_act_full,
+    input logic [31:0] tok_act_rows,
     input logic [1:0] tok_wgt_full,
     input logic [7:0] opf_act_rd_en,
     input logic [79:0] opf_act_rd_addr,
@@ -50,6 +51,7 @@ module wf_opf_chk #(
   logic [CCMD_IN_TICKET_W-1:0] chk_in_ticket[RECENT];
   logic chk_wgt_slot[RECENT];
   logic chk_fc[RECENT];
+  logic [LCTX_IN_RW_W-1:0] chk_in_rw[RECENT];
   logic [RECENT-1:0] chk_live;
 
   wire [CCMD_W-1:0] chk_cmd = cmd_cmp_cmd;
@@ -65,11 +67,16 @@ module wf_opf_chk #(
         chk_in_ticket[i] <= chk_in_ticket[i-1];
         chk_wgt_slot[i] <= chk_wgt_slot[i-1];
         chk_fc[i] <= chk_fc[i-1];
+        chk_in_rw[i] <= chk_in_rw[i-1];
       end
       chk_in_slot[0] <= chk_cmd[CCMD_IN_SLOT_LSB+:CCMD_IN_SLOT_W];
       chk_in_ticket[0] <= chk_cmd[CCMD_IN_TICKET_LSB+:CCMD_IN_TICKET_W];
       chk_wgt_slot[0] <= chk_cmd[CCMD_WGT_SLOT_LSB];
       chk_fc[0] <= chk_cmd[CCMD_CTX_LSB+LCTX_OP_LSB+:LCTX_OP_W] == OP_FC;
+      // A fully connected or cascaded input is read only when the slot is full
+      chk_in_rw[0] <= (chk_cmd[CCMD_CTX_LSB+LCTX_OP_LSB+:LCTX_OP_W] == OP_FC ||
+                       chk_cmd[CCMD_CTX_LSB+LCTX_CAS_IN_LSB]) ? '0 :
+          chk_cmd[CCMD_CTX_LSB+LCTX_IN_RW_LSB+:LCTX_IN_RW_W];
       chk_live <= {chk_live[RECENT-2:0], 1'b1};
     end
   end
@@ -79,6 +86,19 @@ module wf_opf_chk #(
       if (chk_live[i] && chk_in_slot[i] == slot &&
           chk_in_ticket[i] == tok_act_use[slot*SPAD_TICKET_W+:SPAD_TICKET_W]) begin
         return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A slot that is not yet full may be read only in rows that have landed
+  function automatic bit act_row_landed(int slot, int addr);
+    for (int i = 0; i < RECENT; i++) begin
+      if (chk_live[i] && chk_in_slot[i] == slot[CCMD_IN_SLOT_W-1:0] &&
+          chk_in_ticket[i] == tok_act_use[slot*SPAD_TICKET_W+:SPAD_TICKET_W]) begin
+        return chk_in_rw[i] != 0 &&
+            (addr - slot * SPAD_ACT_SLOT_WORDS) / int'(chk_in_rw[i]) <
+            int'(tok_act_rows[slot*SPAD_ROWS_W+:SPAD_ROWS_W]);
       end
     end
     return 1'b0;
@@ -100,8 +120,14 @@ module wf_opf_chk #(
           automatic int slot = addr / SPAD_ACT_SLOT_WORDS;
           assert (slot < SPAD_ACT_SLOTS)
           else $error("opf_chk: activation read past the last slot, bank %0d addr %0d", b, addr);
-          assert (tok_act_full[slot])
-          else $error("opf_chk: activation slot %0d read while not full", slot);
+          assert (tok_act_full[slot] || act_row_landed(slot, addr))
+          else
+            $error(
+                "opf_chk: activation slot %0d read at %0d before its row landed (%0d rows)",
+                slot,
+                addr,
+                tok_act_rows[slot*SPAD_ROWS_W+:SPAD_ROWS_W]
+            );
           assert (act_slot_known(slot[CCMD_IN_SLOT_W-1:0]))
           else
             $error(
@@ -204,6 +230,7 @@ bind wf_opf wf_opf_chk #(
     .cmd_clear        (cmd_clear),
     .tok_act_use      (tok_act_use),
     .tok_act_full     (tok_act_full),
+    .tok_act_rows     (tok_act_rows),
     .tok_wgt_full     (tok_wgt_full),
     .opf_act_rd_en    (opf_act_rd_en),
     .opf_act_rd_addr  (opf_act_rd_addr),

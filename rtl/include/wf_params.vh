@@ -41,6 +41,7 @@ localparam integer SPAD_WGT_SLOTS = 2;
 localparam integer SPAD_WGT_SLOT_WORDS = 2048;
 localparam integer SPAD_WGT_SLOT_SHIFT = 11;
 localparam integer SPAD_TICKET_W = 3;
+localparam integer SPAD_ROWS_W = 8;
 localparam integer SPAD_WQ_DEPTH = 4;
 
 // AXI4 master

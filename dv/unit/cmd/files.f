@@ -7,6 +7,7 @@ rtl/wf_cmd_fetch.v
 rtl/wf_cmd_seq.v
 rtl/wf_cmd_stat.v
 rtl/wf_cmd_tok.v
+rtl/wf_cmd_rows.v
 rtl/wf_cmd.v
 dv/checkers/wf_apb_chk.sv
 dv/checkers/wf_cmd_chk.sv

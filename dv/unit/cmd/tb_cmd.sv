@@ -44,14 +44,18 @@ module tb_cmd;
   wire cmd_rd_valid, cmd_wr_valid, cmd_cmp_valid;
   wire [RCMD_W-1:0] cmd_rd_cmd;
   wire [WCMD_W-1:0] cmd_wr_cmd;
+  wire cmd_st_valid;
+  wire [WCMD_W-1:0] cmd_st_cmd;
   wire [CCMD_W-1:0] cmd_cmp_cmd;
   wire [11:0] tok_act_use;
   wire [3:0] tok_act_full;
   wire [1:0] tok_wgt_full;
+  wire [31:0] tok_act_rows;
 
   // Engine model outputs
   logic dma_rd_ready = 1'b0;
   logic dma_wr_ready = 1'b0;
+  logic dma_st_ready = 1'b0;
   logic opf_cmp_ready = 1'b0;
   logic dma_desc_valid = 1'b0;
   logic [255:0] dma_desc_data = '0;
@@ -60,9 +64,11 @@ module tb_cmd;
   logic dma_wr_done = 1'b0;
   logic dma_wr_done_err = 1'b0;
   logic [3:0] dma_wr_done_tag = '0;
+  logic dma_wr_done_status = 1'b0;
   logic dma_idle = 1'b1;
   logic post_idle = 1'b1;
   logic [3:0] dma_act_fill = '0;
+  logic [3:0] dma_act_row = '0;
   logic [3:0] dma_act_release = '0;
   logic [1:0] dma_wgt_fill = '0;
   logic [3:0] post_act_fill = '0;
@@ -143,6 +149,9 @@ module tb_cmd;
       .cmd_wr_valid        (cmd_wr_valid),
       .cmd_wr_cmd          (cmd_wr_cmd),
       .dma_wr_ready        (dma_wr_ready),
+      .cmd_st_valid        (cmd_st_valid),
+      .cmd_st_cmd          (cmd_st_cmd),
+      .dma_st_ready        (dma_st_ready),
       .cmd_cmp_valid       (cmd_cmp_valid),
       .cmd_cmp_cmd         (cmd_cmp_cmd),
       .opf_cmp_ready       (opf_cmp_ready),
@@ -153,12 +162,15 @@ module tb_cmd;
       .dma_wr_done         (dma_wr_done),
       .dma_wr_done_err     (dma_wr_done_err),
       .dma_wr_done_tag     (dma_wr_done_tag),
+      .dma_wr_done_status  (dma_wr_done_status),
       .dma_idle            (dma_idle),
       .post_idle           (post_idle),
       .tok_act_use         (tok_act_use),
       .tok_act_full        (tok_act_full),
       .tok_wgt_full        (tok_wgt_full),
+      .tok_act_rows        (tok_act_rows),
       .dma_act_fill        (dma_act_fill),
+      .dma_act_row         (dma_act_row),
       .dma_act_release     (dma_act_release),
       .dma_wgt_fill        (dma_wgt_fill),
       .post_act_fill       (post_act_fill),
@@ -605,6 +617,11 @@ module tb_cmd;
       int st_rows = d.pool ? rows / 2 : rows;
       if (d.cas_in) in_ticket = ref_cas_ticket;
       else begin
+        // The first weight tile is read ahead of the first input rows
+        if (rt == 0) begin
+          wslot = ref_wgt_ptr;
+          ref_wgt(tag, d.wgt_addr, min2(tg, v.ngroups) * v.gw);
+        end
         in_ticket = take_ticket(in_slot);
         ref_load(d, RCMD_ACT, tag, d.in_addr + longint'(in_row0) * d.in_pitch * 8, in_slot,
                  in_ticket, in_rows, 0, d.in_w, v.in_wpp, d.s2, v.in_ng, v.in_rw);
@@ -614,7 +631,7 @@ module tb_cmd;
         int groups = min2(tg, v.ngroups - g0);
         bit first_out = d.cas_out ? (rt == 0 && gt == 0) : (gt == 0);
         bit last_out = d.cas_out ? (rt == nrt - 1 && gt == ngt - 1) : (gt == ngt - 1);
-        if (ngt > 1 || rt == 0) begin
+        if ((ngt > 1 || rt == 0) && !(rt == 0 && gt == 0 && !d.cas_in)) begin
           wslot = ref_wgt_ptr;
           ref_wgt(tag, d.wgt_addr + longint'(g0) * v.gw * 8, groups * v.gw);
         end
@@ -755,8 +772,7 @@ module tb_cmd;
         end
       end
     end
-    if (sys_rst_n && cmd_wr_valid && dma_wr_ready && !cmd_flush &&
-        cmd_wr_cmd[WCMD_KIND_LSB] == WCMD_TILE) begin
+    if (sys_rst_n && cmd_wr_valid && dma_wr_ready && !cmd_flush) begin
       wr_seen++;
       if (exp_wr.size() == 0) fail("unexpected store command");
       else begin
@@ -853,6 +869,22 @@ module tb_cmd;
     end
   end
 
+  // Landed-row counts follow the row pulses and clear at the release
+  int mon_rows[4];
+
+  always @(posedge clk) begin
+    if (!sys_rst_n || cmd_clear) foreach (mon_rows[i]) mon_rows[i] = 0;
+    else begin
+      foreach (mon_rows[i]) begin
+        if (tok_act_rows[i*8+:8] !== 8'(mon_rows[i]))
+          fail($sformatf("slot %0d landed rows %0d, pulses give %0d", i, tok_act_rows[i*8+:8],
+                         mon_rows[i]));
+        if (opf_act_release[i] || dma_act_release[i]) mon_rows[i] = 0;
+        else if (dma_act_row[i]) mon_rows[i]++;
+      end
+    end
+  end
+
   // Reference state restarts with every clear
   always @(posedge clk) if (cmd_clear) ref_reset();
 
@@ -919,6 +951,15 @@ module tb_cmd;
                 dma_wgt_fill[slot[0]] <= 1'b0;
               end
               default: begin
+                // Land the input rows one by one before the fill
+                if (kind == RCMD_ACT) begin
+                  repeat (int'(c[RCMD_ROWS_LSB+:RCMD_ROWS_W])) begin
+                    dma_act_row[slot] <= 1'b1;
+                    @(posedge clk);
+                    dma_act_row[slot] <= 1'b0;
+                    if (rnd(1, 2) == 1) @(posedge clk);
+                  end
+                end
                 dma_act_fill[slot] <= 1'b1;
                 @(posedge clk);
                 dma_act_fill[slot] <= 1'b0;
@@ -931,17 +972,33 @@ module tb_cmd;
     end
   end
 
-  // DMA write model, responses in command order
+  // DMA write model: stores in command order, status records on their own channel, and
+  // one response per cycle in the order the two channels finish
+
+  typedef struct {
+    logic [3:0] tag;
+    bit err;
+    bit status;
+  } wr_done_t;
 
   logic [WCMD_W-1:0] wq[$];
+  logic [WCMD_W-1:0] sq[$];
+  wr_done_t done_q[$];
   bit wr_busy = 1'b0;
+  bit st_busy = 1'b0;
 
   always @(posedge clk) begin
     dma_wr_ready <= (rnd(1, 100) <= ready_pct);
+    dma_st_ready <= (rnd(1, 100) <= ready_pct);
     if (cmd_wr_valid && dma_wr_ready && !cmd_flush) wq.push_back(cmd_wr_cmd);
-    if (cmd_flush || cmd_clear) wq.delete();
+    if (cmd_st_valid && dma_st_ready && !cmd_flush) sq.push_back(cmd_st_cmd);
+    if (cmd_flush || cmd_clear) begin
+      wq.delete();
+      sq.delete();
+    end
   end
 
+  // Stores wait for their slot token
   initial begin
     forever begin
       @(posedge clk);
@@ -952,40 +1009,93 @@ module tb_cmd;
         automatic logic [31:0] a = c[WCMD_ADDR_LSB+:WCMD_ADDR_W];
         automatic bit dropped = 1'b0;
         wr_busy = 1'b1;
-        if (c[WCMD_KIND_LSB] == WCMD_TILE) begin
-          while (!dropped) begin
-            if (cmd_flush) dropped = 1'b1;
-            else if (act_use(slot) == 3'(ticket) && tok_act_full[slot]) break;
-            else @(posedge clk);
-          end
-          if (!dropped) begin
-            repeat (rnd(1, delay_max)) @(posedge clk);
-            dma_act_release[slot] <= 1'b1;
-            @(posedge clk);
-            dma_act_release[slot] <= 1'b0;
-          end
-        end else begin
-          for (int i = 0; i < 8; i++) mem[a+32'(4*i)] = c[WCMD_DATA_LSB+32*i+:32];
+        while (!dropped) begin
+          if (cmd_flush) dropped = 1'b1;
+          else if (act_use(slot) == 3'(ticket) && tok_act_full[slot]) break;
+          else @(posedge clk);
         end
         if (!dropped) begin
           repeat (rnd(1, delay_max)) @(posedge clk);
-          if (slow_drain) repeat (40) @(posedge clk);
-          dma_wr_done     <= 1'b1;
-          dma_wr_done_tag <= c[WCMD_TAG_LSB+:WCMD_TAG_W];
-          dma_wr_done_err <= (a == wr_err_addr);
-          if (c[WCMD_KIND_LSB] == WCMD_TILE) stores_done_model = (stores_done_model + 1) % 256;
+          dma_act_release[slot] <= 1'b1;
           @(posedge clk);
-          dma_wr_done     <= 1'b0;
-          dma_wr_done_err <= 1'b0;
+          dma_act_release[slot] <= 1'b0;
+          repeat (rnd(1, delay_max)) @(posedge clk);
+          if (slow_drain) repeat (40) @(posedge clk);
+          if (!cmd_flush) done_q.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b0});
         end
         wr_busy = 1'b0;
       end
     end
   end
 
+  // Status records are written while stores wait
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (sq.size() > 0 && !cmd_flush) begin
+        automatic logic [WCMD_W-1:0] c = sq.pop_front();
+        automatic logic [31:0] a = c[WCMD_ADDR_LSB+:WCMD_ADDR_W];
+        st_busy = 1'b1;
+        if (c[WCMD_KIND_LSB] != WCMD_STATUS) fail("status channel carries a store");
+        for (int i = 0; i < 8; i++) mem[a+32'(4*i)] = c[WCMD_DATA_LSB+32*i+:32];
+        repeat (rnd(1, delay_max)) @(posedge clk);
+        if (slow_drain) repeat (40) @(posedge clk);
+        if (!cmd_flush) done_q.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b1});
+        st_busy = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    dma_wr_done <= 1'b0;
+    dma_wr_done_err <= 1'b0;
+    dma_wr_done_status <= 1'b0;
+    if (cmd_clear) done_q.delete();
+    else if (done_q.size() > 0) begin
+      automatic wr_done_t d = done_q.pop_front();
+      dma_wr_done <= 1'b1;
+      dma_wr_done_tag <= d.tag;
+      dma_wr_done_err <= d.err;
+      dma_wr_done_status <= d.status;
+      if (!d.status) stores_done_model = (stores_done_model + 1) % 256;
+    end
+  end
+
+  // Write-channel order: a status record only after every store of its layer has its
+  // response, records in layer order, and a job only after its last record's response
+  int st_out[16];
+  int st_last_tag = -1;
+  int st_pending = 0;
+
+  always @(posedge clk) begin
+    if (!sys_rst_n || cmd_clear) begin
+      foreach (st_out[i]) st_out[i] = 0;
+      st_last_tag = -1;
+      st_pending = 0;
+    end else begin
+      if (!cmd_busy && st_pending != 0)
+        fail($sformatf("STATUS.BUSY low with %0d status records outstanding", st_pending));
+      if (dma_wr_done && dma_wr_done_status) st_pending--;
+      if (cmd_wr_valid && dma_wr_ready && !cmd_flush) st_out[cmd_wr_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]]++;
+      if (dma_wr_done && !dma_wr_done_status) st_out[dma_wr_done_tag]--;
+      if (cmd_st_valid && dma_st_ready) begin
+        automatic int tag = cmd_st_cmd[WCMD_TAG_LSB+:WCMD_TAG_W];
+        if (st_out[tag] != 0)
+          fail($sformatf("status record of tag %0d before %0d store responses", tag, st_out[tag]));
+        if (st_last_tag >= 0 && ((tag - st_last_tag) & 15) > 7)
+          fail($sformatf("status record of tag %0d after tag %0d", tag, st_last_tag));
+        st_last_tag = tag;
+        st_pending++;
+      end
+      if (cmd_ev_job_done && !$past(dma_wr_done && dma_wr_done_status && !dma_wr_done_err))
+        fail("job done without a status record response");
+    end
+  end
+
   always @(posedge clk) begin
     if (cmd_clear) stores_done_model = 0;
-    dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy && !dma_hold_busy;
+    dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy && (sq.size() == 0) &&
+        !st_busy && (done_q.size() == 0) && !dma_hold_busy;
   end
 
   // Compute and post-processor model

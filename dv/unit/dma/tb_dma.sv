@@ -11,6 +11,7 @@ module tb_dma;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int QUEUE_DEPTH = 4;
   localparam int READ_DELAY = 2;
+  localparam int STATUS_STORES_AHEAD = 17;
 
   // Clock, reset and cycle count
   logic   clk = 1'b0;
@@ -27,6 +28,9 @@ module tb_dma;
   logic                                    cmd_wr_valid = 1'b0;
   logic [                      WCMD_W-1:0] cmd_wr_cmd = '0;
   logic                                    dma_wr_ready;
+  logic                                    cmd_st_valid;
+  logic [                      WCMD_W-1:0] cmd_st_cmd;
+  logic                                    dma_st_ready;
   logic                                    dma_desc_valid;
   logic [                           255:0] dma_desc_data;
   logic                                    dma_rd_err;
@@ -34,6 +38,7 @@ module tb_dma;
   logic                                    dma_wr_done;
   logic                                    dma_wr_done_err;
   logic [                             3:0] dma_wr_done_tag;
+  logic                                    dma_wr_done_status;
   logic                                    cmd_flush = 1'b0;
   logic                                    cmd_clear = 1'b0;
   logic                                    dma_idle;
@@ -43,6 +48,7 @@ module tb_dma;
   logic [              SPAD_ACT_SLOTS-1:0] tok_act_full;
   logic [              SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   logic [              SPAD_ACT_SLOTS-1:0] dma_act_fill;
+  logic [              SPAD_ACT_SLOTS-1:0] dma_act_row;
   logic [              SPAD_ACT_SLOTS-1:0] dma_act_release;
   logic [              SPAD_WGT_SLOTS-1:0] dma_wgt_fill;
 
@@ -112,6 +118,9 @@ module tb_dma;
       .cmd_wr_valid          (cmd_wr_valid),
       .cmd_wr_cmd            (cmd_wr_cmd),
       .dma_wr_ready          (dma_wr_ready),
+      .cmd_st_valid          (cmd_st_valid),
+      .cmd_st_cmd            (cmd_st_cmd),
+      .dma_st_ready          (dma_st_ready),
       .dma_desc_valid        (dma_desc_valid),
       .dma_desc_data         (dma_desc_data),
       .dma_rd_err            (dma_rd_err),
@@ -119,6 +128,7 @@ module tb_dma;
       .dma_wr_done           (dma_wr_done),
       .dma_wr_done_err       (dma_wr_done_err),
       .dma_wr_done_tag       (dma_wr_done_tag),
+      .dma_wr_done_status    (dma_wr_done_status),
       .cmd_flush             (cmd_flush),
       .cmd_clear             (cmd_clear),
       .dma_idle              (dma_idle),
@@ -126,6 +136,7 @@ module tb_dma;
       .tok_act_full          (tok_act_full),
       .tok_wgt_full          (tok_wgt_full),
       .dma_act_fill          (dma_act_fill),
+      .dma_act_row           (dma_act_row),
       .dma_act_release       (dma_act_release),
       .dma_wgt_fill          (dma_wgt_fill),
       .dma_act_wr_valid      (dma_act_wr_valid),
@@ -241,13 +252,27 @@ module tb_dma;
     bit tile;
   } done_t;
 
+  typedef struct {
+    int unsigned  addr;
+    logic [255:0] data;
+    int           tag;
+    bit           err;
+    longint       taken;
+    int           stores_before;
+  } status_t;
+
   spad_word_t         exp_spad              [ $];
   soc_word_t          exp_soc               [ $];
   done_t              exp_done              [ $];
+  status_t            exp_status            [ $];
+  done_t              exp_st_done           [ $];
   logic       [255:0] exp_desc              [ $];
   spad_word_t         fill_words            [ 4] [$];
   spad_word_t         wfill_words           [ 2] [$];
   int                 fill_counts           [ 4] [$];
+  spad_word_t         row_words             [ 4] [$];
+  int                 row_lens              [ 4] [$];
+  int                 rows_landed = 0;
   int                 wfill_counts          [ 2] [$];
   bit                 checking = 1'b1;
 
@@ -335,6 +360,11 @@ module tb_dma;
   } bresp_t;
 
   wburst_t aw_q         [$];
+  int      aw_status    [$];
+  int      stores_addressed = 0;
+  int      max_stores_ahead = 0;
+  int      status_written = 0;
+  int      status_addressed = 0;
   bresp_t  b_q          [$];
   int      wr_outst = 0;
 
@@ -346,6 +376,25 @@ module tb_dma;
       bresp   <= 2'b00;
     end else begin
       if (awvalid && awready) begin
+        automatic int k = -1;
+        for (int j = status_addressed - status_written; j < exp_status.size(); j++)
+          if (k < 0 && exp_status[j].addr == awaddr) k = j;
+        if (checking && k >= 0) begin
+          // A status record is one 4-beat burst, ahead of stores generated after it was taken
+          if (awlen != 8'd3) fail($sformatf("status burst of %0d beats", int'(awlen) + 1));
+          if (exp_status[k].taken < 0) fail("status record addressed before it was taken");
+          if (stores_addressed - exp_status[k].stores_before > max_stores_ahead)
+            max_stores_ahead = stores_addressed - exp_status[k].stores_before;
+          if (stores_addressed - exp_status[k].stores_before > STATUS_STORES_AHEAD)
+            fail($sformatf("%0d store bursts addressed ahead of a status record",
+                           stores_addressed - exp_status[k].stores_before));
+          if (k != status_addressed - status_written) fail("status records out of order");
+          status_addressed++;
+          aw_status.push_back(k);
+        end else begin
+          aw_status.push_back(-1);
+          stores_addressed++;
+        end
         aw_q.push_back('{awaddr, int'(awlen) + 1, 0, 1'b0});
         wr_outst++;
         if (wr_outst > max_wr_outst) max_wr_outst = wr_outst;
@@ -358,7 +407,17 @@ module tb_dma;
         if (i < 0) fail("W beat with no address");
         addr = aw_q[i].addr + 8 * aw_q[i].got;
         if (wlast != (aw_q[i].got == aw_q[i].beats - 1)) fail("WLAST misplaced");
-        if (checking) begin
+        if (checking && aw_status[i] >= 0) begin
+          automatic int beat = aw_q[i].got;
+          if (wdata != exp_status[0].data[beat*64+:64])
+            fail($sformatf("status word %0d at %h is %h, expected %h", beat, addr, wdata,
+                           exp_status[0].data[beat*64+:64]));
+          if (beat == 3) begin
+            exp_st_done.push_back('{exp_status[0].tag, exp_status[0].err, 1'b0});
+            void'(exp_status.pop_front());
+            status_written++;
+          end
+        end else if (checking) begin
           if (exp_soc.size() == 0) fail($sformatf("unexpected store to %h", addr));
           if (exp_soc[0].addr != addr || exp_soc[0].data != wdata)
             fail($sformatf(
@@ -375,6 +434,7 @@ module tb_dma;
       if (bvalid && bready) begin
         void'(b_q.pop_front());
         void'(aw_q.pop_front());
+        void'(aw_status.pop_front());
         wr_outst--;
       end
       if (!bvalid || bready) begin
@@ -546,6 +606,24 @@ module tb_dma;
       for (int s = 0; s < 2; s++) wgt_full[s] <= 1'b0;
     end else begin
       for (int s = 0; s < 4; s++) begin
+        // Every word of a landed row is in the banks, rows in load order
+        if (dma_act_row[s] && checking) begin
+          if (row_lens[s].size() == 0 || row_lens[s][0] < 0)
+            fail($sformatf("unexpected landed row in slot %0d", s));
+          else begin
+            repeat (row_lens[s].pop_front()) begin
+              automatic spad_word_t word = row_words[s].pop_front();
+              if (act_mem[word.bank][word.addr] !== word.data)
+                fail($sformatf("slot %0d row landed before bank %0d addr %0d was written", s,
+                               word.bank, word.addr));
+            end
+            rows_landed++;
+          end
+        end
+        if (dma_act_fill[s] && checking && row_lens[s].size() > 0) begin
+          if (row_lens[s][0] >= 0) fail($sformatf("slot %0d filled before its last row landed", s));
+          else void'(row_lens[s].pop_front());
+        end
         if (dma_act_fill[s]) begin
           if (act_full[s]) fail($sformatf("fill of full act slot %0d", s));
           check_fill(1'b0, s);
@@ -594,7 +672,22 @@ module tb_dma;
         desc_count++;
       end
       if (dma_rd_err) rd_err_seen[dma_rd_err_tag]++;
-      if (dma_wr_done) begin
+      if (dma_wr_done && dma_wr_done_status) begin
+        if (checking) begin
+          if (exp_st_done.size() == 0) fail("unexpected status write done");
+          if (dma_wr_done_tag != exp_st_done[0].tag[3:0] || dma_wr_done_err != exp_st_done[0].err)
+            fail($sformatf(
+                 "status done tag %0d err %0d, expected tag %0d err %0d",
+                 dma_wr_done_tag,
+                 dma_wr_done_err,
+                 exp_st_done[0].tag,
+                 exp_st_done[0].err
+                 ));
+          void'(exp_st_done.pop_front());
+        end
+        done_count++;
+        last_done_cycle = cycle;
+      end else if (dma_wr_done) begin
         if (checking) begin
           if (exp_done.size() == 0) fail("unexpected write done");
           if (dma_wr_done_tag != exp_done[0].tag[3:0] || dma_wr_done_err != exp_done[0].err)
@@ -710,7 +803,10 @@ module tb_dma;
           };
           exp_spad.push_back(word);
           fill_words[slot].push_back(word);
+          row_words[slot].push_back(word);
         end
+    for (int r = 0; r < rows && pixels * wpp > 0; r++) row_lens[slot].push_back(pixels * wpp);
+    row_lens[slot].push_back(-1);
     fill_counts[slot].push_back(rows * pixels * wpp);
     push_rd(rcmd(
             RCMD_ACT, tag, addr, slot, ticket, 0, rows, pixels, wpp, pitch, s2, ng, rw, 0, fence));
@@ -752,15 +848,36 @@ module tb_dma;
     push_wr(wcmd(WCMD_TILE, tag, addr, slot, ticket, rows, pixels, wpp, pitch, pix, ng, rw, '0));
   endtask
 
+  function automatic logic [255:0] rand_record();
+    logic [255:0] r;
+    for (int i = 0; i < 8; i++) r[i*32+:32] = $urandom;
+    return r;
+  endfunction
+
+  // Status records on their own channel, recording when the engine takes each one
+  logic [WCMD_W-1:0] st_q[$];
+
   task automatic store_status(int tag, int unsigned addr, logic [255:0] data);
     bit err = 1'b0;
-    for (int i = 0; i < 4; i++) begin
-      exp_soc.push_back('{addr + 8 * i, data[i*64+:64]});
-      if (is_err(addr + 8 * i)) err = 1'b1;
-    end
-    exp_done.push_back('{tag, err, 1'b0});
-    push_wr(wcmd(WCMD_STATUS, tag, addr, 0, 0, 0, 0, 0, 0, 0, 0, 0, data));
+    for (int i = 0; i < 4; i++) if (is_err(addr + 8 * i)) err = 1'b1;
+    exp_status.push_back('{addr, data, tag, err, -1, 0});
+    st_q.push_back(wcmd(WCMD_STATUS, tag, addr, 0, 0, 0, 0, 0, 0, 0, 0, 0, data));
   endtask
+
+  always @(posedge clk) begin
+    if (cmd_st_valid && dma_st_ready) begin
+      foreach (exp_status[j])
+        if (exp_status[j].addr == cmd_st_cmd[WCMD_ADDR_LSB+:WCMD_ADDR_W] &&
+            exp_status[j].taken < 0) begin
+          exp_status[j].taken = cycle;
+          exp_status[j].stores_before = stores_addressed;
+        end
+      void'(st_q.pop_front());
+    end
+    if (cmd_flush || cmd_clear) st_q.delete();
+    cmd_st_valid <= (st_q.size() != 0) && !cmd_flush;
+    if (st_q.size() != 0) cmd_st_cmd <= st_q[0];
+  end
 
   // Wait helpers
   task automatic wait_cycles(int n);
@@ -788,7 +905,8 @@ module tb_dma;
   endtask
 
   task automatic wait_drained();
-    while (exp_spad.size() > 0 || exp_soc.size() > 0 || exp_done.size() > 0 || exp_desc.size() > 0)
+    while (exp_spad.size() > 0 || exp_soc.size() > 0 || exp_done.size() > 0 || exp_desc.size() > 0 ||
+           exp_status.size() > 0 || exp_st_done.size() > 0)
       @(posedge clk);
     while (!dma_idle) @(posedge clk);
   endtask
@@ -917,10 +1035,24 @@ module tb_dma;
     store_tile(2, 32'h0011_0000, 2, 1, 3, 9, 3, 50, 5);
     own_slot(3, 5);
     store_tile(7, 32'h0011_1000, 3, 5, 0, 8, 2, 16, 2);
-    store_status(3, 32'h0011_2ff0, {
+    store_status(3, 32'h0011_2fe0, {
                  $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     wait_drained();
     if (act_releases[3] != 1) fail("empty store did not release its slot");
+
+    // A status record passes a store that waits for its slot
+    $display("[%0d] status record passes a waiting store", cycle);
+    preload_slot(3);
+    store_tile(8, 32'h0011_3000, 3, 6, 2, 8, 1, 8, 1);
+    store_status(8, 32'h0011_4020, rand_record());
+    t0 = cycle;
+    while (status_written == 0 || exp_status.size() > 0) begin
+      if (cycle - t0 > 2000) fail("status record held behind a waiting store");
+      @(posedge clk);
+    end
+    if (exp_soc.size() != 16) fail("store ran before its slot was filled");
+    own_slot(3, 6);
+    wait_drained();
 
     // Store rate with half of the scratchpad reads refused
     $display("[%0d] store rate, 1024 words", cycle);
@@ -947,8 +1079,12 @@ module tb_dma;
     preload_slot(0);
     own_slot(0, 3);
     store_tile(6, 32'h0013_8000, 0, 3, 2, 64, 1, 200, 3);
+    wait_cycles(20);
+    store_status(9, 32'h0013_fe20, rand_record());
     wait_drained();
-    $display("[%0d]   %0d writes outstanding at most", cycle, max_wr_outst);
+    $display("[%0d]   %0d writes outstanding at most, %0d store bursts ahead of a status record",
+             cycle, max_wr_outst, max_stores_ahead);
+    if (max_stores_ahead == 0) fail("status record did not meet queued store bursts");
     if (max_wr_outst != 8) fail($sformatf("expected 8 writes outstanding, saw %0d", max_wr_outst));
     spad_rd_refuse_pct = 50;
 
@@ -956,8 +1092,8 @@ module tb_dma;
     $display("[%0d] error responses", cycle);
     err_lo.push_back(32'h0006_0028);
     err_hi.push_back(32'h0006_0030);
-    err_lo.push_back(32'h0007_0010);
-    err_hi.push_back(32'h0007_0018);
+    err_lo.push_back(32'h0007_0030);
+    err_hi.push_back(32'h0007_0038);
     err_lo.push_back(32'h0007_1040);
     err_hi.push_back(32'h0007_1048);
     load_wgt(12, 32'h0006_0000, 1, 20);
@@ -967,11 +1103,11 @@ module tb_dma;
     for (int i = 0; i < 16; i++)
     if (i != 12 && rd_err_seen[i] != 0) fail("read error reported with a wrong tag");
     consume_wgt(1);
-    store_status(13, 32'h0007_0000, '1);
+    store_status(13, 32'h0007_0020, '1);
     preload_slot(2);
     own_slot(2, 2);
     store_tile(14, 32'h0007_1000, 2, 2, 2, 8, 2, 16, 2);
-    store_status(15, 32'h0007_2000, '0);
+    store_status(15, 32'h0007_2020, '0);
     wait_drained();
 
     // Store fence
@@ -1014,15 +1150,20 @@ module tb_dma;
     exp_soc.delete();
     exp_done.delete();
     exp_desc.delete();
+    exp_status.delete();
+    exp_st_done.delete();
     for (int s = 0; s < 4; s++) begin
       fill_words[s].delete();
       fill_counts[s].delete();
+      row_words[s].delete();
+      row_lens[s].delete();
     end
     for (int s = 0; s < 2; s++) begin
       wfill_words[s].delete();
       wfill_counts[s].delete();
     end
     stores_done_model = 0;
+    status_addressed = status_written;
     wait_cycles(5);
     checking = 1'b1;
 
@@ -1040,8 +1181,9 @@ module tb_dma;
     wait_drained();
 
     if (act_fills[1] == 0 || done_count == 0) fail("nothing completed");
-    $display("[%0d] %0d descriptors and %0d write completions checked", cycle, desc_count,
-             done_count);
+    if (rows_landed == 0) fail("no landed rows checked");
+    $display("[%0d] %0d descriptors, %0d landed rows and %0d write completions checked", cycle,
+             desc_count, rows_landed, done_count);
     $display("TEST PASSED");
     $finish;
   end

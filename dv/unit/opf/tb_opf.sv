@@ -143,6 +143,7 @@ module tb_opf;
       .cmd_clear        (cmd_clear),
       .tok_act_use      (tok_act_use),
       .tok_act_full     (tok_act_full),
+      .tok_act_rows     ({SPAD_ACT_SLOTS * SPAD_ROWS_W{1'b0}}),
       .tok_wgt_full     (tok_wgt_full),
       .opf_act_release  (opf_act_release),
       .opf_wgt_release  (opf_wgt_release),
