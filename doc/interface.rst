@@ -451,8 +451,9 @@ tile its weights are loaded once.
 A row tile whose input rows all lie in the padding loads nothing. The
 commands of a layer are issued in this order: for each row tile the input
 load, then for each weight tile its weight load and its computation, then
-the store of the row tile. Each engine executes its own commands in that
-order.
+the store of the row tile. In the first row tile the first weight tile's
+load goes ahead of the input load, so that the first step waits only for
+its input row. Each engine executes its own commands in that order.
 
 An input load fills its slot row by row, and computation does not wait for
 the whole tile. A row has landed when every word of it has been written to
@@ -580,11 +581,11 @@ when no other access holds the bank or channel involved. A cycle count from
 event A to event B means that B is visible at the ports, or in the named
 unit, that many rising edges after the edge that completes A.
 
-* Commands are issued in program order: for a layer with one weight tile,
-  its first input load, then its weights, then its computation. The next
-  layer's weights are already in their slot when their slot ring allows it,
-  and the next layer's first input load follows the current layer's last
-  store command. A step needs its weights and its input rows.
+* Commands are issued in program order. The first row tile of a layer
+  reads its first weight tile, then its input rows, then computes. The next
+  layer's first weight load and first input load follow the current
+  layer's last store command, and each waits only for its own slot and, for
+  the input load, its fence. A step needs its weights and its input row.
 * The unit of landing is one input row of the load (IN_RW words in each
   bank). The first operand read of a step that reads row ``r`` is requested
   6 cycles after the R handshake of the last beat of row ``r``. The
