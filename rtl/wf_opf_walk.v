@@ -184,8 +184,8 @@ module wf_opf_walk (
   reg [OPF_POS_W-1:0] walk_x0s;
   reg [OPF_POS_W-1:0] walk_iy_pass;
   reg [OPF_POS_W-1:0] walk_iy_start;
-  reg [SPAD_ROWS_W:0] walk_need_pass;
-  reg [SPAD_ROWS_W:0] walk_need_start;
+  reg [SPAD_ROWS_W-1:0] walk_need_pass;
+  reg [SPAD_ROWS_W-1:0] walk_need_start;
   reg [LCTX_KH_W-1:0] walk_ky;
   reg [LCTX_KW_W-1:0] walk_kx;
   reg [LCTX_CPK_W-1:0] walk_cg;
@@ -232,8 +232,8 @@ module wf_opf_walk (
       (walk_iy < {{(OPF_POS_W - LCTX_IN_H_W) {1'b0}}, cmd_in_h});
 
   // Count the slot rows a step needs, or flag that it needs the whole slot
-  wire [SPAD_ROWS_W:0] walk_need_rows = walk_need_pass + {{(SPAD_ROWS_W + 1 - LCTX_KH_W) {1'b0}}, walk_ky} +
-      walk_row_delta[SPAD_ROWS_W:0];
+  wire [SPAD_ROWS_W-1:0] walk_need_rows = walk_need_pass +
+      {{(SPAD_ROWS_W - LCTX_KH_W) {1'b0}}, walk_ky} + walk_row_delta[SPAD_ROWS_W-1:0];
   wire walk_need_full = cmd_fc || cmd_cas_in;
 
   // Count word planes of this chunk
@@ -302,7 +302,7 @@ module wf_opf_walk (
   assign walk_step_s2 = cmd_s2 && !cmd_fc;
   assign walk_step_row_ok = cmd_fc || walk_iy_inside;
   assign walk_step_need = walk_need_full ? {1'b1, {SPAD_ROWS_W{1'b0}}} :
-      (walk_iy_inside ? {1'b0, walk_need_rows[SPAD_ROWS_W-1:0]} : {(SPAD_ROWS_W + 1) {1'b0}});
+      (walk_iy_inside ? {1'b0, walk_need_rows} : {(SPAD_ROWS_W + 1) {1'b0}});
   assign walk_step_addr = cmd_fc ? walk_addr_fc : walk_addr_conv;
   assign walk_step_ix0 = cmd_fc ? {OPF_POS_W{1'b0}} : walk_ix0;
   assign walk_step_in_w = cmd_in_w;
@@ -378,7 +378,10 @@ module wf_opf_walk (
   wire [OPF_POS_W-1:0] walk_y0_pos = cmd_s2 ? {1'b0, cmd_y0, 1'b0} : {2'b00, cmd_y0};
   wire [OPF_POS_W-1:0] walk_iy0 = walk_y0_pos - {{(OPF_POS_W - LCTX_PAD_T_W) {1'b0}}, cmd_pad_t};
   wire [OPF_POS_W-1:0] walk_row0_pos = {{(OPF_POS_W - CCMD_IN_ROW0_W) {1'b0}}, cmd_in_row0};
+  // Keep the row count modulo 256, which is exact for a row inside a slot
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [OPF_POS_W-1:0] walk_need0 = walk_iy0 - walk_row0_pos + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CCMD_Y0_W:0] walk_rows_eff = cmd_fc ? {{CCMD_Y0_W{1'b0}}, 1'b1} :
       {{(CCMD_Y0_W + 1 - CCMD_ROWS_W) {1'b0}}, cmd_rows};
 
@@ -401,8 +404,8 @@ module wf_opf_walk (
       walk_x0s <= {OPF_POS_W{1'b0}};
       walk_iy_pass <= {OPF_POS_W{1'b0}};
       walk_iy_start <= {OPF_POS_W{1'b0}};
-      walk_need_pass <= {(SPAD_ROWS_W + 1) {1'b0}};
-      walk_need_start <= {(SPAD_ROWS_W + 1) {1'b0}};
+      walk_need_pass <= {SPAD_ROWS_W{1'b0}};
+      walk_need_start <= {SPAD_ROWS_W{1'b0}};
       walk_ky <= {LCTX_KH_W{1'b0}};
       walk_kx <= {LCTX_KW_W{1'b0}};
       walk_cg <= {LCTX_CPK_W{1'b0}};
@@ -439,8 +442,8 @@ module wf_opf_walk (
             walk_x0s <= {OPF_POS_W{1'b0}};
             walk_iy_pass <= walk_iy0;
             walk_iy_start <= walk_iy0;
-            walk_need_pass <= walk_need0[SPAD_ROWS_W:0];
-            walk_need_start <= walk_need0[SPAD_ROWS_W:0];
+            walk_need_pass <= walk_need0[SPAD_ROWS_W-1:0];
+            walk_need_start <= walk_need0[SPAD_ROWS_W-1:0];
             walk_ky <= {LCTX_KH_W{1'b0}};
             walk_kx <= {LCTX_KW_W{1'b0}};
             walk_cg <= {LCTX_CPK_W{1'b0}};
@@ -517,7 +520,7 @@ module wf_opf_walk (
                 if (!walk_y_last) begin
                   walk_yp <= walk_yp_pair[CCMD_Y0_W-1:0];
                   walk_iy_pass <= walk_iy_pass + (cmd_s2 ? 12'd4 : 12'd2);
-                  walk_need_pass <= walk_need_pass + (cmd_s2 ? 9'd4 : 9'd2);
+                  walk_need_pass <= walk_need_pass + (cmd_s2 ? 8'd4 : 8'd2);
                   walk_rowbase_pass <= walk_rowbase_pass + (walk_rw_ext << (cmd_s2 ? 2 : 1));
                 end else begin
                   walk_yp <= cmd_y0;
