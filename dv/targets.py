@@ -133,14 +133,20 @@ def status_records(case_dir, out_dir):
         desc = int(record["desc"], 16)
         index = seen.get(desc, 0)
         seen[desc] = index + 1
-        words = [observed.get(desc + 32 + 8 * k, []) for k in range(2)]
+        words = [observed.get(desc + 32 + 8 * k, []) for k in range(3)]
         layer = {"label": f"{record['job']}.{record['layer']}", "shape": record["shape"],
                  "model": record["total"], "model_dma_wait": record["dma_wait"],
-                 "total": None, "dma_wait": None,
+                 "total": None, "dma_wait": None, "stepping": None, "steps": None,
+                 "estimate": record.get("speedup_estimate"),
+                 "utilization": record.get("lane_utilization"),
                  "tolerance": expect.get("total_tolerance")}
         if all(len(w) > index for w in words):
             layer["total"] = words[0][index] >> 32
+            layer["stepping"] = words[1][index] & 0xFFFFFFFF
             layer["dma_wait"] = words[1][index] >> 32
+            layer["steps"] = words[2][index] >> 32
+        base = (16 if "a16" in layer["shape"] else 8) * (16 if "w16" in layer["shape"] else 8)
+        layer["base"] = base
         layers.append(layer)
     return layers
 
@@ -267,6 +273,24 @@ def report(args, results, registers):
         lines.append(f"PE register toggles: no coverage data from exact runs of {args.dense} "
                      f"and {args.sparse}")
 
+    # Compare speedup estimates with the measured speedup
+    lines += ["", f"{'speedup':{width}} {'layer':5} {'shape':34} {'estimate':>8} "
+              f"{'measured':>8} {'lanes':>6}"]
+    for result in results:
+        if not result["label"].startswith(tuple(args.speedup_cases)):
+            continue
+        for layer in result["layers"]:
+            if layer["estimate"] is None:
+                continue
+            measured = "-"
+            if layer["stepping"]:
+                measured = f"{layer['steps'] * layer['base'] / layer['stepping']:.2f}"
+            lines.append(f"{result['label']:{width}} {layer['label']:5} {layer['shape']:34} "
+                         f"{layer['estimate']:>8.2f} {measured:>8} "
+                         f"{percent(layer['utilization']):>6}")
+    lines.append("measured: STEPS x P_act x P_wgt over STEPPING from the status record, "
+                 "lanes: model lane utilization")
+
     # Judge targets
     lines.append("")
     exact = [r for r in results if r["exact"]]
@@ -323,6 +347,10 @@ def main():
     parser.add_argument("--sparse", default="toggle_zero50")
     parser.add_argument("--release-edges", type=int, default=3,
                         help="clock edges from rst_n rising to the end of internal reset")
+    parser.add_argument("--speedup-cases", nargs="*",
+                        default=["gesture_net", "gesture_stream", "toggle_dense",
+                                 "toggle_zero50"],
+                        help="cases whose layers get a speedup line")
     parser.add_argument("--cycle-limit", type=float, default=0.03)
     parser.add_argument("--stall-limit", type=float, default=0.05)
     parser.add_argument("--toggle-limit", type=float, default=0.60)

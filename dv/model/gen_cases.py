@@ -337,6 +337,22 @@ def cascade_pair():
     return single_job(c, [first, second])
 
 
+@case("chain6_1x1")
+def chain6_1x1():
+    c = Case("chain6_1x1", 122)
+
+    # Alternate the slots of six short 1x1 layers chained through SoC memory
+    layer = make_layer(c, 4, 4, 8, 8, k=1, pad=0, relu=True)
+    layers = [layer]
+    inputs = read_back(c, layer)
+    for index in range(1, 6):
+        layer, inputs = next_layer(c, layer, inputs, 8, k=1, pad=0, relu=True)
+        layers.append(layer)
+    for index, layer in enumerate(layers):
+        layer.in_a, layer.out_a = index & 1, 2 + (index & 1)
+    return single_job(c, layers)
+
+
 @case("column_strips_r5")
 def column_strips_r5():
     c = Case("column_strips_r5", 117)
@@ -559,6 +575,16 @@ def desc_limits():
 def fc_limit_chunks():
     c = Case("fc_limit_chunks", 132)
     layer = make_layer(c, 1, 1, 768 * 16, 8, op=OP_FC, zero_fraction=0.5)
+    return single_job(c, [layer])
+
+
+@case("fc_eight_segments")
+def fc_eight_segments():
+    c = Case("fc_eight_segments", 133)
+
+    # Stream 14,424 weight words, eight 16 KiB segments through the two slots
+    layer = make_layer(c, 1, 1, 4800, 24, op=OP_FC, zero_fraction=0.5)
+    assert -(-layer.ngroups * layer.group_words // 2048) == 8
     return single_job(c, [layer])
 
 
@@ -803,6 +829,12 @@ def gesture_net_case():
     return gesture_case()
 
 
+@case("gesture_stream")
+def gesture_stream():
+    from gesture_net import gesture_stream_case
+    return gesture_stream_case()
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate Wilberforce-NPU test cases")
     parser.add_argument("--out", default=None, help="folder for generated cases")
@@ -836,7 +868,8 @@ def main():
                 print(f"  {r['job']}.{r['layer']} {r['shape']:36} STEPS {r['steps']:6} "
                       f"STEPPING {r['stepping']:7} TOTAL {r['total']:7} "
                       f"DMA_WAIT {r['dma_wait']:6} ({share:4.1f}%) POST_WAIT {r['post_wait']:5} "
-                      f"speedup estimate {r['speedup_estimate']:.2f} measured {r['speedup_measured']:.2f}")
+                      f"speedup estimate {r['speedup_estimate']:.2f} measured "
+                      f"{r['speedup_measured']:.2f} lanes {100 * r['lane_utilization']:.1f}%")
 
 
 if __name__ == "__main__":

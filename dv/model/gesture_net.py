@@ -17,6 +17,7 @@ SEED = 2024
 INPUT_SIZE = 32
 INPUT_CHANNELS = 2
 CLASSES = 8
+STREAM_FRAMES = 4
 
 # Layer list: op, kernel, stride, pad, out channels, relu, pool
 TOPOLOGY = [
@@ -155,21 +156,36 @@ def run_model(layers, x):
     return maps
 
 
-def compare(verbose=True):
+def stream_frames(first, count=STREAM_FRAMES, seed=SEED):
+    """Return the frames of a stream: the calibration input, then fresh maps like it."""
+    rng = np.random.default_rng(seed + 100)
+    frames = [first]
+    for _ in range(count - 1):
+        x = rng.integers(-128, 128, size=first.shape, dtype=np.int64)
+        x[rng.random(x.shape) < 0.4] = 0
+        frames.append(x)
+    return frames
+
+
+def compare(verbose=True, frames=STREAM_FRAMES):
     """Return the number of layers whose model output differs from onnxruntime."""
     x, layers, quant = build_network()
-    reference = run_onnx(layers, quant, x)
-    ours = run_model(layers, x)
     failed = 0
-    for q, layer, a, b in zip(quant, layers, reference, ours):
-        same = a.shape == b.shape and np.array_equal(a, b)
-        diff = int(np.count_nonzero(a != b)) if a.shape == b.shape else -1
-        zeros = float(np.mean(b == 0))
-        saturated = float(np.mean(np.abs(b) >= 127))
+    for number, frame in enumerate(stream_frames(x, frames)):
         if verbose:
-            print(f"  {q['name']:6} {str(b.shape):14} {'exact' if same else 'MISMATCH'}"
-                  f" ({diff} differ, {100 * zeros:.0f}% zero, {100 * saturated:.0f}% saturated)")
-        failed += 0 if same else 1
+            print(f"  frame {number}")
+        reference = run_onnx(layers, quant, frame)
+        ours = run_model(layers, frame)
+        for q, layer, a, b in zip(quant, layers, reference, ours):
+            same = a.shape == b.shape and np.array_equal(a, b)
+            diff = int(np.count_nonzero(a != b)) if a.shape == b.shape else -1
+            zeros = float(np.mean(b == 0))
+            saturated = float(np.mean(np.abs(b) >= 127))
+            if verbose:
+                print(f"    {q['name']:6} {str(b.shape):14} {'exact' if same else 'MISMATCH'}"
+                      f" ({diff} differ, {100 * zeros:.0f}% zero, "
+                      f"{100 * saturated:.0f}% saturated)")
+            failed += 0 if same else 1
     return failed
 
 
@@ -274,17 +290,78 @@ def gesture_case(name="gesture_net"):
     return c
 
 
+# Slots of the stream: (IN_A, OUT_A) per layer. Every map that fits a slot and
+# feeds a layer that can take it stays on chip. pw4 stores because a fully
+# connected layer cannot read the scratchpad. The slots avoid slot 0 after
+# conv1, so the next frame's first input can go there while fc5 runs.
+STREAM_SLOTS = [(0, 2), (2, 3), (3, 2), (2, 3), (1, 2)]
+
+
+def gesture_stream_case(name="gesture_stream", frames=STREAM_FRAMES):
+    """Return the network cascaded on chip, run on a stream of frames pushed as queued jobs."""
+    import copy
+
+    from gen_cases import fit_tile_rows
+    from wf_case import Case
+
+    x, network, _ = build_network()
+    c = Case(name, SEED + 1)
+
+    # Share the weights of every frame
+    w_addrs = [c.alloc(8 * layer.ngroups * layer.group_words) for layer in network]
+    jobs = []
+    for frame in stream_frames(x, frames):
+        in_addr = c.alloc(8 * INPUT_SIZE * INPUT_SIZE)
+        c.put_map(in_addr, INPUT_SIZE, frame, False)
+        previous_addr = in_addr
+        layers = []
+        for index, base in enumerate(network):
+            layer = copy.copy(base)
+            layer.in_a, layer.out_a = STREAM_SLOTS[index]
+            layer.in_b, layer.out_b = layer.in_a, layer.out_a
+            layer.casin = 1 <= index <= 3
+            layer.casout = index <= 2
+            if not layer.casin:
+                layer.in_addr = previous_addr
+                layer.in_pitch = layer.in_w * layer.in_wpp
+            layer.out_pix = layer.out_wpp
+            layer.out_pitch = layer.st_w * layer.out_pix
+            if index + 1 < len(network):
+                layer.next_s2 = network[index + 1].s2
+            if layer.op != OP_FC:
+                layer.t = fit_tile_rows(layer)
+                layer.tg = max(1, min(layer.ngroups, 2048 // layer.group_words))
+                assert len(layer.row_tiles) == 1
+            layer.w_addr = w_addrs[index]
+            if not layer.casout:
+                layer.out_addr = c.alloc(8 * layer.st_h * layer.out_pitch)
+                previous_addr = layer.out_addr
+            layers.append(layer)
+        jobs.append(c.add_job(layers))
+    assert all(code == 0 for job in jobs for code in job["codes"])
+    c.finish()
+    c.standard_start(axi_seed=SEED)
+    for job in jobs:
+        c.push(job)
+
+    # Wait for the last frame, then check that every job completed
+    c.line(f"wait_idle {c.wait_budget()}")
+    c.standard_end()
+    return c
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the model against onnxruntime")
-    parser.add_argument("--case", help="also write the network as a case into this folder")
+    parser.add_argument("--case", help="also write the network cases into this folder")
     args = parser.parse_args()
     print("gesture network: model against onnxruntime, layer by layer")
     failed = compare()
     print("random layers: model against onnxruntime")
     failed += compare_random()
     if args.case:
-        path = gesture_case().write(args.case)
-        print(f"  case written to {path}")
+        for build in (gesture_case, gesture_stream_case):
+            path = build().write(args.case)
+            print(f"  case written to {path}")
     print("onnxruntime check: " + ("PASS" if failed == 0 else f"FAIL ({failed} layers differ)"))
     return 1 if failed else 0
 

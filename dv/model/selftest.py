@@ -223,7 +223,8 @@ def test_gesture():
         return
     from gesture_net import compare, compare_random
     failed = compare(verbose=True)
-    report("every layer bit-exact against onnxruntime", failed == 0, f"{failed} layers differ")
+    report("every layer of every stream frame bit-exact against onnxruntime", failed == 0,
+           f"{failed} layers differ")
     failed = compare_random(verbose=True)
     report("40 random INT8 layers bit-exact against onnxruntime", failed == 0,
            f"{failed} layers differ")

@@ -10,6 +10,7 @@ from wf_layer import CODE_OK, OP_FC, check_layer, pack_pixels, run_layer, unpack
 from wf_schedule import build_schedule
 from wf_terms import term_counts
 
+LANES = 1024
 REG_ID = 0x000
 REG_CTRL = 0x008
 REG_STATUS = 0x00C
@@ -46,17 +47,18 @@ def map_words(addr, row_pitch, pixel_pitch, values, wide):
 
 
 def speedups(layer, inputs, schedule):
-    """Return the term-count speedup estimate and the measured speedup of a layer.
+    """Return the speedup estimate, the speedup over a bit-serial array and lane utilization.
 
-    The bit-serial array is charged P_act x P_wgt cycles for every lane product of every
-    step, so the two figures differ only by the cost of lane synchronization.
+    The bit-serial array is charged P_act x P_wgt cycles for every step. Lane utilization
+    is the share of the 1,024 lanes' cycles over the layer's steps that carry a term pair.
     """
     base = (16 if layer.act16 else 8) * (16 if layer.wgt16 else 8)
     acts = term_counts(inputs).astype(float)
     wgts = term_counts(layer.weights).astype(float)
     estimate = base / max(acts.mean() * wgts.mean(), 1e-9)
     measured = schedule.steps * base / max(schedule.stepping, 1)
-    return estimate, measured
+    utilization = schedule.total_pairs / max(LANES * schedule.stepping, 1)
+    return estimate, measured, utilization
 
 
 class Case:
@@ -221,7 +223,8 @@ class Case:
             for index, schedule in enumerate(job["schedules"]):
                 layer = job["layers"][index]
                 predicted = cycles[(id(job), index)]
-                estimate, measured = speedups(layer, job["inputs"][index], schedule)
+                estimate, measured, utilization = speedups(layer, job["inputs"][index],
+                                                           schedule)
                 record = {
                     "job": job["number"], "layer": index,
                     "desc": f"{job['desc_addr'] + 64 * index:x}",
@@ -231,6 +234,7 @@ class Case:
                     "dma_wait": round(predicted.dma_wait), "post_wait": round(predicted.post_wait),
                     "speedup_estimate": round(estimate, 3),
                     "speedup_measured": round(measured, 3),
+                    "lane_utilization": round(utilization, 4),
                 }
                 self.layer_records.append(record)
         return self
