@@ -33,10 +33,18 @@ class Latencies:
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
-    slot_release: int = -5
+    slot_release: int = 0
     post_fill: int = 5
     store_lead: int = 40
     cascade_done: int = 27
+
+    # Streaming architecture: rows land and are stored one by one
+    streaming: bool = False
+    row_land: int = 0
+    row_step: int = 10
+    post_rows: int = 5
+    store_row_lead: int = 40
+    entry_free: int = 0
 
 
 @dataclass
@@ -108,14 +116,16 @@ class WriteChannel:
         self.buffered = deque()
         self.outstanding = deque()
 
-    def store(self, ready, runs):
+    def store(self, ready, runs, run_ready=None):
         """Issue the bursts of one store and return the last address and the last response."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
         read = max(ready, self.read_next)
         last_aw = ready
         response = ready
-        for addr, words in runs:
+        for index, (addr, words) in enumerate(runs):
+            if run_ready is not None:
+                read = max(read, run_ready[index])
             for _, beats in bursts(addr, words):
 
                 # Read the burst from the scratchpad into the 64-beat buffer
@@ -153,6 +163,7 @@ class ReadItem:
     gate_release: list = field(default_factory=list)
     fence: tuple = None
     done: float = None
+    run_done: list = None
 
 
 @dataclass(eq=False)
@@ -167,6 +178,8 @@ class Unit:
     reads: list = field(default_factory=list)
     release: list = field(default_factory=list)
     cascade_from: int = -1
+    rows_from: ReadItem = None
+    row_needs: list = field(default_factory=list)
     end: float = None
 
 
@@ -177,21 +190,42 @@ class StoreItem:
     byte_lo: int
     byte_hi: int
     fill_unit: int
+    run_units: list = None
     release: float = None
     response: float = None
 
 
-def store_runs(layer, y_lo, y_hi):
+def store_runs(layer, y_lo, y_hi, rows=None):
     """Return the contiguous word runs of the stored rows [y_lo, y_hi)."""
     runs = []
     wpp = layer.out_wpp
     for y in range(y_lo, y_hi):
         row = layer.out_addr + 8 * y * layer.out_pitch
+        count = 1 if layer.out_pix == wpp else layer.st_w
         if layer.out_pix == wpp:
             runs.append((row, layer.st_w * wpp))
         else:
             runs.extend((row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w))
+        if rows is not None:
+            rows.extend([y] * count)
     return runs
+
+
+def pass_row_needs(layer, record, lengths, first_row):
+    """Return (step offset, slot row) where a pass first needs a later input row."""
+    needs = []
+    offset = 0
+    highest = -1
+    per_ky = layer.kw * layer.cpk
+    for step, length in enumerate(lengths):
+        chunk, row = divmod(step, record.rows)
+        ky = chunk // per_ky
+        in_row = (record.y + row) * layer.stride + ky - layer.padt
+        if 0 <= in_row < layer.in_h and in_row - first_row > highest:
+            highest = in_row - first_row
+            needs.append((offset, highest))
+        offset += int(length)
+    return needs
 
 
 def input_rows(layer, y_lo, y_hi):
@@ -306,6 +340,8 @@ class JobModel:
 
             # Run the passes of every weight tile
             last_unit = None
+            row_units = {}
+            streaming = self.lat.streaming and in_item is not None and in_item.runs
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
                     loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
@@ -318,13 +354,23 @@ class JobModel:
                                                record.first_step + record.steps]
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
+                    if streaming:
+                        unit.rows_from = in_item
+                        unit.row_needs = pass_row_needs(layer, record, lengths, lo)
                     if n == 0:
-                        unit.reads = [w_item] + ([in_item] if in_item else [])
+                        unit.reads = [w_item]
+                        if in_item and not streaming:
+                            unit.reads.append(in_item)
                         if layer.casin:
                             unit.cascade_from = m - 1
                         if j == 0:
                             unit.release = self._slot_gate(layer.out_slot(i))
+                    row_units[record.y] = unit.index
                     last_unit = unit
+
+            # The slot is released by its last step, which waits for the whole load
+            if streaming:
+                last_unit.reads.append(in_item)
                 if not single or i == len(row_tiles) - 1:
                     self.ring_release[w_slot] = ("unit", last_unit.index)
 
@@ -339,9 +385,15 @@ class JobModel:
                 s_lo, s_hi = y_lo >> 1, min(y_hi >> 1, layer.st_h)
             else:
                 s_lo, s_hi = y_lo, y_hi
-            store = StoreItem(m, store_runs(layer, s_lo, s_hi),
+            rows = []
+            store = StoreItem(m, store_runs(layer, s_lo, s_hi, rows),
                               layer.out_addr + 8 * s_lo * layer.out_pitch,
                               layer.out_addr + 8 * s_hi * layer.out_pitch, last_unit.index)
+
+            # Store each row once the last pass of its row pair has published it
+            if self.lat.streaming:
+                pair = [(y << 1 if layer.pool else y) & ~1 for y in rows]
+                store.run_units = [row_units[y] for y in pair]
             self.stores.append(store)
             self.layer_stores[m].append(store)
             self.slot_release[out_slot] = ("store", store)
@@ -393,6 +445,7 @@ class JobModel:
         self.slot_release[layer.in_a] = ("unit", last_unit.index)
         store = StoreItem(m, [(layer.out_addr, layer.out_wpp)], layer.out_addr,
                           layer.out_addr + 8 * layer.out_wpp, last_unit.index)
+        store.run_units = [last_unit.index]
         self.stores.append(store)
         self.layer_stores[m].append(store)
         self.slot_release[layer.out_a] = ("store", store)
@@ -470,9 +523,11 @@ class JobModel:
         if layer.casout and m + 1 < len(self.layers):
             t = max(t, self._check(m + 1) + setup)
 
-        # Wait for the status write of layer m - 2 to be answered
+        # Wait for a free layer entry: layer m - 2 completed, and its status
+        # write answered unless status records are queued
         if m >= 2:
-            t = max(t, self._completion(m - 2) + lat.status_done)
+            hold = lat.entry_free if lat.streaming else lat.status_done
+            t = max(t, self._completion(m - 2) + hold)
         self.issue_time[m] = t
         return t
 
@@ -510,11 +565,13 @@ class JobModel:
                         self._advance_store(store)
                         t = max(t, store.response)
             done = t
+            item.run_done = []
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
                     done = max(done, self.rd.burst(t, beats))
                     if item.kind != "desc":
                         self.first_ar.setdefault(item.layer, self.rd.ar_free - lat.ar_spacing)
+                item.run_done.append(done)
             item.done = done
             self.read_cursor += 1
 
@@ -546,8 +603,22 @@ class JobModel:
                 counted_from = max(free, origin)
             self.result[m].dma_wait += max(0.0, begin - counted_from)
 
+            # Wait step by step for the input rows as they land
+            cursor = begin
+            position = 0
+            if unit.rows_from is not None:
+                self._advance_reads(unit.rows_from)
+                landed = unit.rows_from.run_done
+                for offset, row in unit.row_needs:
+                    cursor += offset - position
+                    position = offset
+                    ready = landed[row] + lat.row_land + lat.row_step
+                    if ready > cursor:
+                        self.result[m].dma_wait += ready - cursor
+                        cursor = ready
+
             # Hold the last step of a pass until every earlier pass is acknowledged
-            body_end = begin + unit.duration - unit.last
+            body_end = cursor + unit.duration - unit.last - position
             last_begin = body_end
             if unit.pass_end and self.acks:
                 last_begin = max(body_end, self.acks[-1])
@@ -571,12 +642,18 @@ class JobModel:
             store = self.stores[self.store_cursor]
             if store.fill_unit >= self.unit_cursor:
                 return
-            ready = self.fill_time[store.fill_unit] + self.lat.store_lead
+            lat = self.lat
+            if lat.streaming:
+                run_ready = [self.fill_time[u] - lat.post_fill + lat.post_rows +
+                             lat.store_row_lead for u in store.run_units]
+                last_aw, response = self.wr.store(run_ready[0], store.runs, run_ready)
+            else:
+                ready = self.fill_time[store.fill_unit] + lat.store_lead
 
-            # Hold the store until the previous layer's status write is queued
-            if store.layer >= 1:
-                ready = max(ready, self._completion(store.layer - 1) + self.lat.status_queue)
-            last_aw, response = self.wr.store(ready, store.runs)
+                # Hold the store until the previous layer's status write is queued
+                if store.layer >= 1:
+                    ready = max(ready, self._completion(store.layer - 1) + lat.status_queue)
+                last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
             self.store_cursor += 1
