@@ -70,8 +70,12 @@ layer of a job that finds the block idle.
 * The read engine executes descriptor fetches and loads in command order,
   so a load that waits for a slot or a fence holds every later read. For
   each row tile the input rows are read first, then each weight tile ahead
-  of its passes. A layer with one weight tile loads its weights once, and a
-  fully connected layer streams its weights in 2,048-word segments.
+  of its passes. A layer with one weight tile loads its weights once.
+* A fully connected layer loads its input vector, then streams its weight
+  array in segments of 2,048 words (16 KiB) from W_ADDR, alternating between
+  the two weight slots. A step waits for the segment that holds the last
+  word of its chunk, and segment k + 2 waits for the release of segment k's
+  slot.
 * The read buffer holds 64 beats and frees each beat 2 cycles after it
   arrives. At most 8 bursts are outstanding, and addresses are at least 3
   cycles apart. Read data returns in order after the memory latency at the
@@ -79,10 +83,11 @@ layer of a job that finds the block idle.
 * Steps run back to back. The last step of a pass waits until every earlier
   pass is acknowledged. The post-processor acknowledges a pass once it has
   processed it, at one cycle per valid output pixel (two with OUT16).
-* An input load waits for the previous user of its slot, which frees the
-  slot near the start of its last step on it. The first pass of a row tile
-  waits until its output slot has been stored. A load also waits for the
-  write responses of earlier stores that overlap it.
+* A slot, activation or weight, is released at the first cycle of the last
+  step that reads it, and a load into the slot may issue its first address
+  from that cycle on. The first pass of a row tile waits until its output
+  slot has been stored. A load also waits for the write responses of earlier
+  stores that overlap it.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
   and issues a burst's address once the burst is buffered. The testbench
   memory answers a write burst one latency after its address, and never
@@ -95,21 +100,28 @@ layer of a job that finds the block idle.
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
 as POST_WAIT when the last step of a pass waited for an acknowledge.
 
-The latencies below were measured at the AXI ports with a memory that keeps
-every ready high (``axi 40 100 1``), from the cycles in ``reads.log`` and
-``writes.log`` and from the status records. The path from the last load
-beat to the first store beat cannot be split at the ports, so only the sum
-of ``step_lead`` and the post-processor values is fixed by the traces.
+The model also carries the rules of the streaming command processor, which
+you select with ``Latencies(streaming=True)``. A pass then waits step by
+step for the input rows it reads, counted as each row's last beat lands, and
+only the step that releases the slot waits for the whole load. A row tile's
+store reads each stored row once the last pass of its row pair has been
+written, so stores follow the compute row pair by row pair. Layer n waits
+for the completion of layer n - 2 instead of its status write response, and
+stores are no longer held behind the previous layer's status write. The
+option is off by default because the design it describes is not yet the one
+in the repository.
 
-``status_done``, ``status_queue`` and ``slot_release`` were measured at
-``axi 40 80`` with the seeds of the cases. ``status_done`` is 77 to 78
-cycles on layers 2 to 5 of a job of six 1x1 layers on 4x4x8 maps that
-alternate their slots, where nothing else holds the loads.
-``status_queue`` rests on the one store of that job that was held (layer
-1). ``slot_release`` remains the least certain value, because the
-release is not visible at the ports and the model's own step timing
-scatters the estimates by tens of cycles. Every value from -10 to 0 keeps
-the committed cases within 3%, and -5 gives the smallest spread.
+The latencies below are the values the model uses. The specification's
+performance model section refers to this table. The values were measured
+at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
+from the cycles in ``reads.log`` and ``writes.log`` and from the status
+records, and they are not yet derived from the pipeline. The path from the
+last load beat to the first store beat cannot be split at the ports, so only
+the sum of ``step_lead`` and the post-processor values is fixed by the
+traces. ``status_done`` is 77 to 78 cycles on layers 2 to 5 of
+``chain6_1x1``, where nothing else holds the loads, and ``status_queue``
+rests on the one store of that job that was held. The specification does not
+give the latency of a slot release, so ``slot_release`` is 0.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -139,17 +151,48 @@ wait_origin     6      first load address of a layer to the start of its
                        DMA_WAIT count
 drain           5      last cycle of a pass to drain valid
 post_ack        1      last pixel of a pass to its acknowledge
-slot_release    -5     start of the last step on a slot to the next load address
-                       for it
+slot_release    0      first cycle of the last step on a slot to the first
+                       address of the next load into it
 post_fill       5      acknowledge of a row tile's last pass to slot full
 store_lead      40     slot full to the store's first scratchpad read
 cascade_done    27     CASOUT slot full to layer completion
 =============== ====== ===========================================================
 
-The model also reports two figures per layer. The speedup estimate is
+The streaming rules use five more values. Until the specification states
+them, they take the value of the nearest latency above: ``row_land`` 0 and
+``row_step`` 10 (``step_lead``), ``post_rows`` 5 (``post_fill``),
+``store_row_lead`` 40 (``store_lead``) and ``entry_free`` 0.
+
+The model also reports three figures per layer. The speedup estimate is
 ``P_a P_w / (mean activation terms x mean weight terms)`` over the layer's
 operands. The measured speedup charges a bit-serial array ``P_a P_w`` cycles
-for every step and divides by STEPPING.
+for every step and divides by STEPPING. The lane utilization is the layer's
+term pairs over ``1024 x STEPPING``, the share of lane cycles that carry a
+term pair.
+
+Where the model is not exact
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The memory of the testbench asserts its ready and valid flags at random
+  with 80% probability, and the model uses the mean rate. On layers shorter
+  than about 500 cycles this alone moves TOTAL by up to 3%.
+* Status record writes are not placed on the modelled write channel.
+* ``slot_release`` is not stated by the specification. Any value from -10
+  to 0 changes no modelled TOTAL of the case list by more than 1.3%.
+* The first cycle from which DMA_WAIT counts is not stated by the
+  specification. The model counts from ``wait_origin`` after the layer's
+  first load address. The design counts more on chained layers
+  (``chain6_1x1`` layers 1 to 5: 189 to 198 cycles against 93) and much less
+  on fully connected layers with 5 or more weight segments, so predicted
+  DMA_WAIT is printed but not judged.
+* The design starts the computation of a fully connected layer with S
+  weight segments only after S - 4 of its loads, the input vector first,
+  have landed, and a layer with eight or more segments never completes
+  (``fc_eight_segments``). This was found from the read traces of single
+  fully connected layers with 3 to 9 segments. It costs time only from
+  seven segments on, where the computation also waits for segment 1. The
+  model follows the specification's stream, so ``fc_limit_chunks`` (seven
+  segments) runs 8.5% longer than predicted.
 
 Gesture network
 ~~~~~~~~~~~~~~~
@@ -172,9 +215,31 @@ pw4    1x1 QLinearConv, ReLU                     4x4x32
 fc5    1x1 QLinearConv on the HWC-flattened map  8
 ====== ========================================= ================
 
-As a case for the block the network is one job of five layers. dw3 keeps
-its output in the scratchpad for pw4 (CASOUT and CASIN), and the other maps
-go through SoC memory.
+As a case for the block the network is one job of five layers
+(``gesture_net``). dw3 keeps its output in the scratchpad for pw4 (CASOUT and
+CASIN), and the other maps go through SoC memory.
+
+``gesture_stream`` runs the network as you would deploy it. Every map that
+fits a slot and feeds a layer that can read a slot stays on chip, so conv1,
+conv2 and dw3 have CASOUT and conv2, dw3 and pw4 have CASIN. pw4 stores its
+map because a fully connected layer cannot read the scratchpad. Four frames
+are pushed as four queued jobs that share the weights, each with its own
+descriptors, input map and outputs. The first frame is the calibration
+input and the other three are drawn like it. The self-test checks every
+layer of every frame against onnxruntime.
+
+======= ======= ======== ====================================
+Layer   IN_A    OUT_A    Map
+======= ======= ======== ====================================
+conv1   0       2        CASOUT
+conv2   2       3        CASIN, CASOUT
+dw3     3       2        CASIN, CASOUT
+pw4     2       3        CASIN, stored
+fc5     1       2        stored
+======= ======= ======== ====================================
+
+No layer after conv1 names slot 0, so the next frame's first input can be
+loaded while fc5 runs.
 
 Running the model
 -----------------
@@ -302,6 +367,8 @@ pool_odd_r4                  7x7 pooled to 3x3, odd width and odd height
 masks_r6                     width 12, 12 filters, 16 filters to 4
 chain3_fence                 three layers chained through SoC memory
 cascade_pair                 CASOUT into CASIN with stride 2
+chain6_1x1                   six 4x4x8 1x1 layers chained through SoC
+                             memory with alternating slots
 column_strips_r5             one layer run as two strips by pitches
 r1_requant                   both R1 values inside a 1x1 layer
 radar_concurrent             radar DSP frames written during a job
@@ -319,11 +386,15 @@ reset_mid_layer              reset in a layer, an APB read in the first
 apb_after_reset              APB read in the first cycle after reset,
                              register reset values
 gesture_net                  the onnxruntime network as one job
+gesture_stream               the network cascaded on chip, four frames
+                             pushed as queued jobs
 multi_tile_dbl               generated, 6 row tiles by 2 weight tiles with
                              double buffering
 r8_store_bound_1x1           generated, stored 1x1 layer at Lmin (R8)
 toggle_zero50, toggle_dense  generated, the same map 50% zero and dense
 fc_limit_chunks              generated, 768 input chunks
+fc_eight_segments            fully connected, 14,424 weight words in eight
+                             segments
 ============================ ==============================================
 
 Cover points
@@ -368,7 +439,11 @@ targets``. It builds the top-level testbench with Verilator toggle counters
 on the PE registers, regenerates every case with the current model, runs
 ``dv/tests/lists/regression.txt`` together with ``toggle_dense`` and
 ``toggle_zero50``, and prints a table of every layer and a verdict per
-target. The table is also written to ``$(BUILD)/targets/results.txt``.
+target. A second table gives, for each layer of the gesture network cases
+and of the two toggle cases, the speedup estimate, the measured speedup
+(STEPS times the base precisions' product over STEPPING, from the status
+record) and the model's lane utilization (term pairs over 1,024 times
+STEPPING). The table is also written to ``$(BUILD)/targets/results.txt``.
 
 .. code-block:: sh
 
