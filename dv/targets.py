@@ -347,6 +347,8 @@ def main():
     parser.add_argument("--sparse", default="toggle_zero50")
     parser.add_argument("--release-edges", type=int, default=3,
                         help="clock edges from rst_n rising to the end of internal reset")
+    parser.add_argument("--streaming", action="store_true",
+                        help="predict with the streaming command processor's rules")
     parser.add_argument("--speedup-cases", nargs="*",
                         default=["gesture_net", "gesture_stream", "toggle_dense",
                                  "toggle_zero50"],
@@ -366,8 +368,10 @@ def main():
     # Regenerate every case so that model totals come from the current model
     generated = os.path.join(args.out, "cases")
     print(f"generating cases into {generated}", flush=True)
-    result = subprocess.run([sys.executable, GENERATOR, "--out", generated],
-                            stdout=subprocess.DEVNULL)
+    command = [sys.executable, GENERATOR, "--out", generated]
+    if args.streaming:
+        command.append("--streaming")
+    result = subprocess.run(command, stdout=subprocess.DEVNULL)
     if result.returncode != 0:
         print(f"case generator exit status {result.returncode}")
         return 1

@@ -311,11 +311,19 @@ def test_cycle_model():
     report("a longer memory latency lengthens the layer", slow.total > record["total"],
            f"{record['total']} -> {slow.total:.0f}")
 
+    # Overlap loads and stores with compute on a layer of many row tiles
+    c = gen_cases.CASES["multi_tile_dbl"][0]()
+    job = c.jobs[0]
+    whole = JobModel([job]).run()[0]
+    rows = JobModel([job], Latencies(streaming=True)).run()[0]
+    report("progressive fill and row-pair stores do not lengthen a layer",
+           rows.total <= whole.total, f"{whole.total:.0f} -> {rows.total:.0f}")
+
 
 def test_cycle_fuzz(rng):
     print("Cycle model on random jobs")
     import gen_cases
-    from wf_cycles import JobModel
+    from wf_cycles import JobModel, Latencies
     failures = []
     trials = 100
     for trial in range(trials):
@@ -348,15 +356,18 @@ def test_cycle_fuzz(rng):
             schedules.append(build_schedule(layer, source))
         if not layers:
             continue
-        try:
-            results = JobModel([{"desc_addr": addr, "layers": layers,
-                                 "schedules": schedules}]).run()
-            if any(r.total <= 0 or r.dma_wait < 0 or r.post_wait < 0 for r in results):
-                failures.append(f"trial {trial}: negative or empty cycle count")
-        except (RecursionError, IndexError, KeyError, ValueError) as error:
-            failures.append(f"trial {trial}: {type(error).__name__} {error}")
-    report(f"{trials} random jobs finish with sane counts", not failures,
-           failures[0] if failures else "")
+        for streaming in (False, True):
+            try:
+                results = JobModel([{"desc_addr": addr, "layers": layers,
+                                     "schedules": schedules}],
+                                   Latencies(streaming=streaming)).run()
+                if any(r.total <= 0 or r.dma_wait < 0 or r.post_wait < 0 for r in results):
+                    failures.append(f"trial {trial}: negative or empty cycle count")
+            except (RecursionError, IndexError, KeyError, ValueError, TypeError) as error:
+                failures.append(f"trial {trial}, streaming {streaming}: "
+                                f"{type(error).__name__} {error}")
+    report(f"{trials} random jobs finish with sane counts, both command processors",
+           not failures, failures[0] if failures else "")
 
 
 def test_committed_cases():

@@ -47,6 +47,14 @@ class Latencies:
     entry_free: int = 0
 
 
+# Rules every model instance starts from, switched by the case generator
+DEFAULT_RULES = {}
+
+
+def default_latencies():
+    return Latencies(**DEFAULT_RULES)
+
+
 @dataclass
 class LayerCycles:
     start: float = 0.0
@@ -239,7 +247,7 @@ class JobModel:
     """Predict per-layer cycles of the jobs of one case, all pushed at once."""
 
     def __init__(self, jobs, lat=None):
-        self.lat = lat or Latencies()
+        self.lat = lat or default_latencies()
         self.layers = []
         self.job_of = []
         self.first_in_job = []
@@ -646,7 +654,8 @@ class JobModel:
             if lat.streaming:
                 run_ready = [self.fill_time[u] - lat.post_fill + lat.post_rows +
                              lat.store_row_lead for u in store.run_units]
-                last_aw, response = self.wr.store(run_ready[0], store.runs, run_ready)
+                first = run_ready[0] if run_ready else self.fill_time[store.fill_unit]
+                last_aw, response = self.wr.store(first, store.runs, run_ready)
             else:
                 ready = self.fill_time[store.fill_unit] + lat.store_lead
 
