@@ -339,7 +339,9 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "lists",
                                                        "regression.txt"),
                         help="test list to run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("JOBS") or os.cpu_count() or 1),
+                        help="cases run at once (default: JOBS from make, else one per CPU)")
     parser.add_argument("--timeout", type=float, default=1800.0, help="seconds per case")
     parser.add_argument("--latency", type=int, default=40)
     parser.add_argument("--ready", type=int, default=80, help="AXI ready percentage")
