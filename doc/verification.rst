@@ -479,32 +479,48 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The last run covered 45 cases with 97 layers that have a model TOTAL and
-89 conv layers.
+The last run of ``make targets`` was made on the design of the main
+branch, with the cycle model's current command processor rules. It covered
+48 cases with 124 layers that have a model TOTAL and 107 conv layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   met         45 of 45 cases
-Layer cycles       missed      2 of 97 layers over, worst 8.6%
-                               (``fc_limit_chunks``)
-DMA stalls         missed      84 of 89 conv layers over, worst 53.9%
-                               (``corner_min_values`` layer 0.1), 8.6% of
-                               all conv cycles
+Bit-exact output   missed      47 of 48 cases, ``fc_eight_segments`` never
+                               completes
+Layer cycles       missed      3 of 124 layers over: ``fc_eight_segments``
+                               (no record), ``fc_limit_chunks`` 8.5%,
+                               ``gesture_net`` seed 2 layer 0.3 3.1%
+DMA stalls         missed      98 of 107 conv layers over, worst 73.1%
+                               (``chain6_1x1`` layer 0.4), 8.0% of all
+                               conv cycles
 PE toggles         met         59.2% (261,929,712 against 442,511,261)
 ================== =========== ============================================
 
-The fully connected layer of 12,288 inputs takes 8.6% longer than the model
-predicts, and the model counts about 7,300 of its cycles as neither stepping
-nor waiting, so its weight stream is modelled wrongly.
+The two fully connected misses come from the design's weight stream, which
+does not follow the specification (see the cycle model's limits above).
+Every other layer is within 3.0% of the model, and the 1x1 layers of
+``chain6_1x1`` within 2.5%. The pointwise layer pw4 of the gesture network,
+which reads dw3's map from the slot, runs 9 to 12 cycles longer than the
+model in every instance, so one of the cascade latencies is short.
 
 The DMA_WAIT shares agree with the model's own prediction within one point
-on most conv layers. Most of the stall is the first input load of a small
-layer, which no compute can hide at latency 40, and the wait of a chained
-layer for its predecessor's stores. Only the large layers stay near the
-limit (``multi_tile_dbl`` 1.7%, ``toggle_dense`` 5.7%), and the stored
-pointwise layer ``r8_store_bound_1x1`` waits 11.6% for its output slot as
-design review R8 predicted.
+on most conv layers, but not on chained layers (``chain6_1x1`` layers 1 to
+5: about 70% against 34%), where the design starts its count earlier. Most
+of the stall is the first input load of a small layer, which no compute can
+hide at latency 40, and the wait of a chained layer for its predecessor's
+stores. Only the large layers stay near the limit (``multi_tile_dbl`` 1.7%,
+``toggle_dense`` 5.7%), and the stored pointwise layer
+``r8_store_bound_1x1`` waits 11.6% for its output slot as design review R8
+predicted. In ``gesture_stream`` conv1 waits 5.5% to 8.0% for its input
+frame, conv2 0.4% and pw4 7.1% to 8.1%.
+
+The speedup table shows the measured speedup between 4.06 and 5.92 on every
+INT8 layer, against estimates of 8.3 to 29.4. ``toggle_dense`` and
+``toggle_zero50`` both measure 4.06 (39,550 and 39,541 cycles) although the
+estimate doubles from 8.28 to 16.59, and their lane utilization is 47.0% and
+23.5%. conv1 of the gesture network, with 2 input channels, uses 2.6% of its
+lane cycles and dw3 0.8%. The architecture guide explains the gap.
 
 The toggle ratio is dominated by the histogram, as shown below.
 
