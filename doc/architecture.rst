@@ -206,17 +206,20 @@ The speedup estimate ``P^2 / (mean activation terms x mean weight terms)``
 assumes that each product finishes when its own terms run out, and the array
 cannot do that. A step lasts the largest ``A_l W_l``, and ``A_l`` and ``W_l``
 are already maxima over 8 columns and 8 rows, so every lane waits for the
-busiest of 64 products in its position. With random INT8 operands the
-largest of 8 term counts is 3 or 4 in nearly every lane, a step lasts 12 to
-16 cycles against the 64 of a bit-serial array, and the measured speedup
-stays near 4 whatever the mean. Zeros shorten a step only where a lane
-position is zero in all 8 columns or all 8 rows, so a map with half its
-values zero runs about as many cycles as a dense one. A layer with fewer
-than 16 input channels leaves lanes of every chunk empty, and its lane
-utilization (lane cycles that carry a term pair over all lane cycles of its
-steps) falls with them. ``make targets`` prints the estimate, the measured
-speedup and the lane utilization of each layer of the gesture network and
-of the two toggle cases.
+busiest of 64 products in its position, and the step waits for the busiest
+of the 16 positions. With random INT8 operands the largest of 8 term counts
+is 3 or 4 in nearly every lane, so a step lasts close to 16 cycles against
+the 64 of a bit-serial array, and the measured speedup stays near 4 whatever
+the mean. Zeros shorten a step only where a lane position is zero in all 8
+columns or all 8 rows, so a map with half its values zero runs about as
+many cycles as a dense one. A layer with fewer than 16 input channels
+leaves lanes of every chunk empty, and its lane utilization (lane cycles
+that carry a term pair over all lane cycles of its steps) falls with them.
+``make targets`` prints the estimate, the measured speedup and the lane
+utilization of each layer of the gesture network and of the two toggle
+cases. On the main design the measured INT8 speedup is 4.06 on both toggle
+cases, whose estimates are 8.28 (dense) and 16.59 (half zero), and conv1 of
+the gesture network, with 2 input channels, uses 2.6% of its lane cycles.
 
 Scratchpad
 ----------
