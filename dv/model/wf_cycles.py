@@ -33,18 +33,16 @@ class Latencies:
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
-    slot_release: int = 0
+    release_read: int = 4
+    release_ahead: int = 2
+    release_address: int = 7
     post_fill: int = 5
     store_lead: int = 40
     cascade_done: int = 27
 
-    # Streaming architecture: rows land and are stored one by one
+    # Streaming command processor: rows land one by one, status records queue
     streaming: bool = False
-    row_land: int = 0
-    row_step: int = 10
-    post_rows: int = 5
-    store_row_lead: int = 40
-    entry_free: int = 0
+    entry_free: int = 3
 
 
 # Rules every model instance starts from, switched by the case generator
@@ -124,16 +122,14 @@ class WriteChannel:
         self.buffered = deque()
         self.outstanding = deque()
 
-    def store(self, ready, runs, run_ready=None):
+    def store(self, ready, runs):
         """Issue the bursts of one store and return the last address and the last response."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
         read = max(ready, self.read_next)
         last_aw = ready
         response = ready
-        for index, (addr, words) in enumerate(runs):
-            if run_ready is not None:
-                read = max(read, run_ready[index])
+        for addr, words in runs:
             for _, beats in bursts(addr, words):
 
                 # Read the burst from the scratchpad into the 64-beat buffer
@@ -188,6 +184,8 @@ class Unit:
     cascade_from: int = -1
     rows_from: ReadItem = None
     row_needs: list = field(default_factory=list)
+    before_last: list = field(default_factory=list)
+    body_end: float = None
     end: float = None
 
 
@@ -198,24 +196,20 @@ class StoreItem:
     byte_lo: int
     byte_hi: int
     fill_unit: int
-    run_units: list = None
     release: float = None
     response: float = None
 
 
-def store_runs(layer, y_lo, y_hi, rows=None):
+def store_runs(layer, y_lo, y_hi):
     """Return the contiguous word runs of the stored rows [y_lo, y_hi)."""
     runs = []
     wpp = layer.out_wpp
     for y in range(y_lo, y_hi):
         row = layer.out_addr + 8 * y * layer.out_pitch
-        count = 1 if layer.out_pix == wpp else layer.st_w
         if layer.out_pix == wpp:
             runs.append((row, layer.st_w * wpp))
         else:
             runs.extend((row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w))
-        if rows is not None:
-            rows.extend([y] * count)
     return runs
 
 
@@ -327,6 +321,18 @@ class JobModel:
 
         for i, (y_lo, y_hi) in enumerate(row_tiles):
 
+            # Reuse a single weight tile across row tiles
+            loads = [None] * len(weight_tiles)
+            if single and shared is not None:
+                loads[0] = shared
+
+            # Prefetch a later layer's first weight tile ahead of its input
+            if self.lat.streaming and m > 0 and i == 0:
+                g_lo, g_hi = weight_tiles[0]
+                loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
+                                             (g_hi - g_lo) * gw, body)
+                shared = loads[0]
+
             # Load the input rows of the row tile
             in_item = None
             if not layer.casin:
@@ -341,14 +347,8 @@ class JobModel:
             else:
                 in_slot = layer.in_a
 
-            # Reuse a single weight tile across row tiles
-            loads = [None] * len(weight_tiles)
-            if single and shared is not None:
-                loads[0] = shared
-
             # Run the passes of every weight tile
             last_unit = None
-            row_units = {}
             streaming = self.lat.streaming and in_item is not None and in_item.runs
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
@@ -362,6 +362,7 @@ class JobModel:
                                                record.first_step + record.steps]
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
+                    unit.before_last = [int(x) for x in lengths[-3:-1]]
                     if streaming:
                         unit.rows_from = in_item
                         unit.row_needs = pass_row_needs(layer, record, lengths, lo)
@@ -373,7 +374,6 @@ class JobModel:
                             unit.cascade_from = m - 1
                         if j == 0:
                             unit.release = self._slot_gate(layer.out_slot(i))
-                    row_units[record.y] = unit.index
                     last_unit = unit
 
             # The slot is released by its last step, which waits for the whole load
@@ -393,15 +393,9 @@ class JobModel:
                 s_lo, s_hi = y_lo >> 1, min(y_hi >> 1, layer.st_h)
             else:
                 s_lo, s_hi = y_lo, y_hi
-            rows = []
-            store = StoreItem(m, store_runs(layer, s_lo, s_hi, rows),
+            store = StoreItem(m, store_runs(layer, s_lo, s_hi),
                               layer.out_addr + 8 * s_lo * layer.out_pitch,
                               layer.out_addr + 8 * s_hi * layer.out_pitch, last_unit.index)
-
-            # Store each row once the last pass of its row pair has published it
-            if self.lat.streaming:
-                pair = [(y << 1 if layer.pool else y) & ~1 for y in rows]
-                store.run_units = [row_units[y] for y in pair]
             self.stores.append(store)
             self.layer_stores[m].append(store)
             self.slot_release[out_slot] = ("store", store)
@@ -453,7 +447,6 @@ class JobModel:
         self.slot_release[layer.in_a] = ("unit", last_unit.index)
         store = StoreItem(m, [(layer.out_addr, layer.out_wpp)], layer.out_addr,
                           layer.out_addr + 8 * layer.out_wpp, last_unit.index)
-        store.run_units = [last_unit.index]
         self.stores.append(store)
         self.layer_stores[m].append(store)
         self.slot_release[layer.out_a] = ("store", store)
@@ -469,7 +462,6 @@ class JobModel:
         self.prev_end = 0.0
         self.layer_start = {}
         self.issue_time = {}
-        self.first_ar = {}
         self.completion = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
@@ -486,9 +478,35 @@ class JobModel:
         if kind == "unit":
             self._advance_units(target)
             unit = self.units[target]
-            return unit.end - unit.last + self.lat.slot_release
+            return self._release(unit)
         self._advance_store(target)
         return target.release
+
+    def _release(self, unit):
+        """Return the first read address of a load that waits for the slot a step releases.
+
+        The operand fetch requests the releasing step's last read up to
+        release_ahead steps ahead of it, and at least release_read cycles before it.
+        """
+        lat = self.lat
+        start = unit.end - unit.last
+        back = lat.release_ahead
+        current = unit
+        body_end = unit.body_end
+        while back > 0:
+            for length in reversed(current.before_last):
+                if back == 0:
+                    break
+                body_end -= length
+                start = body_end
+                back -= 1
+            if back == 0 or current.index == 0:
+                break
+            current = self.units[current.index - 1]
+            start = current.end - current.last
+            body_end = current.body_end
+            back -= 1
+        return start - lat.release_read + lat.release_address
 
     def _start(self, m):
         if m not in self.layer_start:
@@ -577,8 +595,6 @@ class JobModel:
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
                     done = max(done, self.rd.burst(t, beats))
-                    if item.kind != "desc":
-                        self.first_ar.setdefault(item.layer, self.rd.ar_free - lat.ar_spacing)
                 item.run_done.append(done)
             item.done = done
             self.read_cursor += 1
@@ -607,7 +623,7 @@ class JobModel:
             begin = max(free, data_ready)
             counted_from = free
             if first_of_layer:
-                origin = self.first_ar.get(m, self._issue(m)) + lat.wait_origin
+                origin = self._issue(m) + lat.wait_origin
                 counted_from = max(free, origin)
             self.result[m].dma_wait += max(0.0, begin - counted_from)
 
@@ -620,7 +636,7 @@ class JobModel:
                 for offset, row in unit.row_needs:
                     cursor += offset - position
                     position = offset
-                    ready = landed[row] + lat.row_land + lat.row_step
+                    ready = landed[row] + lat.step_lead
                     if ready > cursor:
                         self.result[m].dma_wait += ready - cursor
                         cursor = ready
@@ -631,6 +647,7 @@ class JobModel:
             if unit.pass_end and self.acks:
                 last_begin = max(body_end, self.acks[-1])
             self.result[m].post_wait += last_begin - body_end
+            unit.body_end = body_end
             unit.end = last_begin + unit.last
             self.prev_end = unit.end
 
@@ -651,18 +668,12 @@ class JobModel:
             if store.fill_unit >= self.unit_cursor:
                 return
             lat = self.lat
-            if lat.streaming:
-                run_ready = [self.fill_time[u] - lat.post_fill + lat.post_rows +
-                             lat.store_row_lead for u in store.run_units]
-                first = run_ready[0] if run_ready else self.fill_time[store.fill_unit]
-                last_aw, response = self.wr.store(first, store.runs, run_ready)
-            else:
-                ready = self.fill_time[store.fill_unit] + lat.store_lead
+            ready = self.fill_time[store.fill_unit] + lat.store_lead
 
-                # Hold the store until the previous layer's status write is queued
-                if store.layer >= 1:
-                    ready = max(ready, self._completion(store.layer - 1) + lat.status_queue)
-                last_aw, response = self.wr.store(ready, store.runs)
+            # Hold the store until the previous layer's status write is queued
+            if store.layer >= 1 and not lat.streaming:
+                ready = max(ready, self._completion(store.layer - 1) + lat.status_queue)
+            last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
             self.store_cursor += 1
