@@ -83,9 +83,10 @@ layer of a job that finds the block idle.
 * Steps run back to back. The last step of a pass waits until every earlier
   pass is acknowledged. The post-processor acknowledges a pass once it has
   processed it, at one cycle per valid output pixel (two with OUT16).
-* A slot, activation or weight, is released at the first cycle of the last
-  step that reads it, and a load into the slot may issue its first address
-  from that cycle on. The first pass of a row tile waits until its output
+* The last step that reads a slot, activation or weight, releases it. The
+  operand fetch requests that step's last read two steps ahead of it, and a
+  load that waits for the slot presents its first read address 7 cycles
+  after that request. The first pass of a row tile waits until its output
   slot has been stored. A load also waits for the write responses of earlier
   stores that overlap it.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
@@ -98,30 +99,33 @@ layer of a job that finds the block idle.
   next layers are modelled.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
-as POST_WAIT when the last step of a pass waited for an acknowledge.
+no step ran, and as POST_WAIT when the last step of a pass waited for an
+acknowledge. For a layer's first step the count starts ``wait_origin``
+cycles after the layer's commands are issued, so a load held by a slot or a
+fence counts, but the previous layer's steps do not.
 
 The model also carries the rules of the streaming command processor, which
-you select with ``Latencies(streaming=True)``. A pass then waits step by
-step for the input rows it reads, counted as each row's last beat lands, and
-only the step that releases the slot waits for the whole load. A row tile's
-store reads each stored row once the last pass of its row pair has been
-written, so stores follow the compute row pair by row pair. Layer n waits
-for the completion of layer n - 2 instead of its status write response, and
-stores are no longer held behind the previous layer's status write. The
-option is off by default because the design it describes is not yet the one
-in the repository.
+you select with ``gen_cases.py --streaming`` or ``targets.py --streaming``.
+A step then waits for the input row it reads, ``step_lead`` cycles after
+that row's last beat, and only the step that releases the slot waits for the
+whole load. The first weight tile of every layer after the first is read
+ahead of its input. Layer n waits only until 3 cycles after layer n - 2
+completes, because status records are queued, and stores are no longer held
+behind the previous layer's status write. Stores still wait for a full
+output slot. The option is off by default because the design it describes
+is not yet the one in the repository.
 
 The latencies below are the values the model uses. The specification's
 performance model section refers to this table. The values were measured
 at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
 from the cycles in ``reads.log`` and ``writes.log`` and from the status
-records, and they are not yet derived from the pipeline. The path from the
-last load beat to the first store beat cannot be split at the ports, so only
-the sum of ``step_lead`` and the post-processor values is fixed by the
-traces. ``status_done`` is 77 to 78 cycles on layers 2 to 5 of
-``chain6_1x1``, where nothing else holds the loads, and ``status_queue``
-rests on the one store of that job that was held. The specification does not
-give the latency of a slot release, so ``slot_release`` is 0.
+records, except the three release values and ``entry_free``, which the
+specification derives from the pipeline. The path from the last load beat
+to the first store beat cannot be split at the ports, so only the sum of
+``step_lead`` and the post-processor values is fixed by the traces.
+``status_done`` is 77 to 78 cycles on layers 2 to 5 of ``chain6_1x1``, where
+nothing else holds the loads, and ``status_queue`` rests on the one store of
+that job that was held.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -147,21 +151,21 @@ status_queue    6      completion of layer n - 1 to the first scratchpad read of
 ar_spacing      3      cycles between read addresses
 read_free       2      read beat to its buffer entry being free
 step_lead       10     last beat of a tile's loads to its first step
-wait_origin     6      first load address of a layer to the start of its
-                       DMA_WAIT count
+wait_origin     6      command issue of a layer to the start of its DMA_WAIT
+                       count
 drain           5      last cycle of a pass to drain valid
 post_ack        1      last pixel of a pass to its acknowledge
-slot_release    0      first cycle of the last step on a slot to the first
-                       address of the next load into it
+release_read    4      releasing step's last read request to its first
+                       cycle, at least
+release_ahead   2      steps by which that read request leads the step
+release_address 7      that read request to the first address of a load
+                       waiting for the slot
 post_fill       5      acknowledge of a row tile's last pass to slot full
 store_lead      40     slot full to the store's first scratchpad read
 cascade_done    27     CASOUT slot full to layer completion
+entry_free      3      completion of layer n - 2 to the command issue of
+                       layer n, streaming command processor only
 =============== ====== ===========================================================
-
-The streaming rules use five more values. Until the specification states
-them, they take the value of the nearest latency above: ``row_land`` 0 and
-``row_step`` 10 (``step_lead``), ``post_rows`` 5 (``post_fill``),
-``store_row_lead`` 40 (``store_lead``) and ``entry_free`` 0.
 
 The model also reports three figures per layer. The speedup estimate is
 ``P_a P_w / (mean activation terms x mean weight terms)`` over the layer's
@@ -177,14 +181,14 @@ Where the model is not exact
   with 80% probability, and the model uses the mean rate. On layers shorter
   than about 500 cycles this alone moves TOTAL by up to 3%.
 * Status record writes are not placed on the modelled write channel.
-* ``slot_release`` is not stated by the specification. Any value from -10
-  to 0 changes no modelled TOTAL of the case list by more than 1.3%.
-* The first cycle from which DMA_WAIT counts is not stated by the
-  specification. The model counts from ``wait_origin`` after the layer's
-  first load address. The design counts more on chained layers
-  (``chain6_1x1`` layers 1 to 5: 189 to 198 cycles against 93) and much less
-  on fully connected layers with 5 or more weight segments, so predicted
-  DMA_WAIT is printed but not judged.
+* The specification lets the releasing step's last read come anywhere from
+  4 cycles to two steps ahead of it, depending on room in the operand
+  buffer, and the model takes two steps. Taking 4 cycles instead changes no
+  modelled TOTAL of the case list by more than 2.3%.
+* The design counts DMA_WAIT on chained layers close to the model
+  (``chain6_1x1`` layers 1 to 5: 189 to 198 cycles against 214) but much
+  less on fully connected layers with 5 or more weight segments (below), so
+  predicted DMA_WAIT is printed but not judged.
 * The design starts the computation of a fully connected layer with S
   weight segments only after S - 4 of its loads, the input vector first,
   have landed, and a layer with eight or more segments never completes
