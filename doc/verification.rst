@@ -104,16 +104,17 @@ acknowledge. For a layer's first step the count starts ``wait_origin``
 cycles after the layer's commands are issued, so a load held by a slot or a
 fence counts, but the previous layer's steps do not.
 
-The model also carries the rules of the streaming command processor, which
-you select with ``gen_cases.py --streaming`` or ``targets.py --streaming``.
-A step then waits for the input row it reads, ``step_lead`` cycles after
-that row's last beat, and only the step that releases the slot waits for the
-whole load. The first weight tile of every layer after the first is read
-ahead of its input. Layer n waits only until 3 cycles after layer n - 2
-completes, because status records are queued, and stores are no longer held
-behind the previous layer's status write. Stores still wait for a full
-output slot. The option is off by default because the design it describes
-is not yet the one in the repository.
+By default the model follows the streaming command processor of the
+specification, which changes four of the rules above. A step waits for the
+input row it reads, ``step_lead`` cycles after that row's last beat, and
+only the step that releases the slot waits for the whole load. The first
+weight tile of every layer after the first is read ahead of its input.
+Layer n waits only until 3 cycles after layer n - 2 completes, because
+status records are queued, and stores are no longer held behind the
+previous layer's status write. Stores still wait for a full output slot.
+For a design with the earlier command processor, which loads whole tiles
+and holds a layer for the status writes, give ``--whole-tile`` to
+``gen_cases.py`` or ``targets.py``.
 
 The latencies below are the values the model uses. The specification's
 performance model section refers to this table. The values were measured
@@ -483,8 +484,8 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The last run of ``make targets`` was made on the design of the main
-branch, with the cycle model's current command processor rules. It covered
+The last run of ``make targets`` was made on the design with the earlier
+command processor, predicted with the rules that ``--whole-tile`` selects. It covered
 48 cases with 124 layers that have a model TOTAL and 107 conv layers.
 
 ================== =========== ============================================

@@ -842,15 +842,15 @@ def main():
                         help="write only the small committed cases")
     parser.add_argument("--report", action="store_true",
                         help="print the predicted status of every layer")
-    parser.add_argument("--streaming", action="store_true",
-                        help="predict cycles with progressive fill, row-pair stores and "
-                             "queued status records")
+    parser.add_argument("--whole-tile", action="store_true",
+                        help="predict cycles for the earlier command processor, which loads "
+                             "whole tiles and holds a layer for status writes")
     parser.add_argument("names", nargs="*", help="cases to generate (default all)")
     args = parser.parse_args()
-    if args.streaming:
+    if args.whole_tile:
         if args.committed or not args.out:
-            parser.error("--streaming writes generated cases only, give --out")
-        DEFAULT_RULES["streaming"] = True
+            parser.error("--whole-tile writes generated cases only, give --out")
+        DEFAULT_RULES["streaming"] = False
     here = os.path.dirname(os.path.abspath(__file__))
     default = os.path.join(here, "..", "tests", "cases")
     names = args.names or sorted(CASES)

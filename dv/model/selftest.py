@@ -314,7 +314,7 @@ def test_cycle_model():
     # Overlap loads and stores with compute on a layer of many row tiles
     c = gen_cases.CASES["multi_tile_dbl"][0]()
     job = c.jobs[0]
-    whole = JobModel([job]).run()[0]
+    whole = JobModel([job], Latencies(streaming=False)).run()[0]
     rows = JobModel([job], Latencies(streaming=True)).run()[0]
     report("progressive fill and row-pair stores do not lengthen a layer",
            rows.total <= whole.total, f"{whole.total:.0f} -> {rows.total:.0f}")

@@ -41,7 +41,7 @@ class Latencies:
     cascade_done: int = 27
 
     # Streaming command processor: rows land one by one, status records queue
-    streaming: bool = False
+    streaming: bool = True
     entry_free: int = 3
 
 
