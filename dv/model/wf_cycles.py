@@ -15,7 +15,7 @@ WRITE_BEATS = 64
 
 @dataclass
 class Latencies:
-    """Memory settings and block latencies in cycles, as measured at the ports."""
+    """Memory settings and block latencies in cycles, as the verification guide lists them."""
     axi_latency: int = 40
     ready_rate: float = 0.8
     cmd_start: int = 1
@@ -349,7 +349,7 @@ class JobModel:
 
             # Run the passes of every weight tile
             last_unit = None
-            streaming = self.lat.streaming and in_item is not None and in_item.runs
+            streaming = self.lat.streaming and in_item is not None and bool(in_item.runs)
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
                     loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
