@@ -485,8 +485,9 @@ Results
 ~~~~~~~
 
 The last run of ``make targets`` was made on the design with the earlier
-command processor, predicted with the rules that ``--whole-tile`` selects. It covered
-48 cases with 124 layers that have a model TOTAL and 107 conv layers.
+command processor, predicted with the rules that ``--whole-tile`` selects.
+It covered 48 cases with 124 layers that have a model TOTAL and 107 conv
+layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
