@@ -197,7 +197,7 @@ Where the model is not exact
   fully connected layers with 3 to 9 segments. It costs time only from
   seven segments on, where the computation also waits for segment 1. The
   model follows the specification's stream, so ``fc_limit_chunks`` (seven
-  segments) runs 8.5% longer than predicted.
+  segments) runs 9.6% longer than predicted.
 
 Gesture network
 ~~~~~~~~~~~~~~~
@@ -455,10 +455,10 @@ STEPPING). The table is also written to ``$(BUILD)/targets/results.txt``.
    make targets BUILD=$BUILD
 
 Every case runs at AXI latency 40 with 80% ready, as set by the ``axi``
-line of its script, and the script flags a case that does not. A full run
-takes about 10 minutes on 8 cores, of which about 4 are the build. A missed
-target does not fail the make target, but a target that could not be
-measured does.
+line of its script, and the script flags a case that does not. The cases
+run ``JOBS`` at a time and take about 10 minutes with ``JOBS=3`` after the
+build. A missed target does not fail the make target, but a target that
+could not be measured does.
 
 ================== ====== ===================================================
 Target             Limit  How it is judged
@@ -495,7 +495,7 @@ Target             Verdict     Measured
 Bit-exact output   missed      47 of 48 cases, ``fc_eight_segments`` never
                                completes
 Layer cycles       missed      3 of 124 layers over: ``fc_eight_segments``
-                               (no record), ``fc_limit_chunks`` 8.5%,
+                               (no record), ``fc_limit_chunks`` 9.6%,
                                ``gesture_net`` seed 2 layer 0.3 3.1%
 DMA stalls         missed      98 of 107 conv layers over, worst 73.1%
                                (``chain6_1x1`` layer 0.4), 8.0% of all
@@ -511,8 +511,8 @@ which reads dw3's map from the slot, runs 9 to 12 cycles longer than the
 model in every instance, so one of the cascade latencies is short.
 
 The DMA_WAIT shares agree with the model's own prediction within one point
-on most conv layers, but not on chained layers (``chain6_1x1`` layers 1 to
-5: about 70% against 34%), where the design starts its count earlier. Most
+on most conv layers, and within 8 points on the chained layers of
+``chain6_1x1`` (about 70% against 77%). Most
 of the stall is the first input load of a small layer, which no compute can
 hide at latency 40, and the wait of a chained layer for its predecessor's
 stores. Only the large layers stay near the limit (``multi_tile_dbl`` 1.7%,
