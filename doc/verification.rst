@@ -108,7 +108,8 @@ By default the model follows the streaming command processor of the
 specification, which changes four of the rules above. A step waits for the
 input row it reads, ``step_lead`` cycles after that row's last beat, and
 only the step that releases the slot waits for the whole load. The first
-weight tile of every layer after the first is read ahead of its input.
+row tile of every layer reads its first weight tile ahead of its input
+rows.
 Layer n waits only until 3 cycles after layer n - 2 completes, because
 status records are queued, and stores are no longer held behind the
 previous layer's status write. Stores still wait for a full output slot.

@@ -326,8 +326,8 @@ class JobModel:
             if single and shared is not None:
                 loads[0] = shared
 
-            # Prefetch a later layer's first weight tile ahead of its input
-            if self.lat.streaming and m > 0 and i == 0:
+            # Read the first weight tile ahead of the first input rows
+            if self.lat.streaming and i == 0:
                 g_lo, g_hi = weight_tiles[0]
                 loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
                                              (g_hi - g_lo) * gw, body)
