@@ -109,9 +109,8 @@ specification, which changes four of the rules above. A step waits for the
 input row it reads, ``step_lead`` cycles after that row's last beat, and
 only the step that releases the slot waits for the whole load. The first
 row tile of every layer reads its first weight tile ahead of its input
-rows.
-Layer n waits only until 3 cycles after layer n - 2 completes, because
-status records are queued, and stores are no longer held behind the
+rows. Layer n waits only until 3 cycles after layer n - 2 completes,
+because status records are queued, and stores are no longer held behind the
 previous layer's status write. Stores still wait for a full output slot.
 For a design with the earlier command processor, which loads whole tiles
 and holds a layer for the status writes, give ``--whole-tile`` to
