@@ -70,8 +70,12 @@ layer of a job that finds the block idle.
 * The read engine executes descriptor fetches and loads in command order,
   so a load that waits for a slot or a fence holds every later read. For
   each row tile the input rows are read first, then each weight tile ahead
-  of its passes. A layer with one weight tile loads its weights once, and a
-  fully connected layer streams its weights in 2,048-word segments.
+  of its passes. A layer with one weight tile loads its weights once.
+* A fully connected layer loads its input vector, then streams its weight
+  array in segments of 2,048 words (16 KiB) from W_ADDR, alternating between
+  the two weight slots. A step waits for the segment that holds the last
+  word of its chunk, and segment k + 2 waits for the release of segment k's
+  slot.
 * The read buffer holds 64 beats and frees each beat 2 cycles after it
   arrives. At most 8 bursts are outstanding, and addresses are at least 3
   cycles apart. Read data returns in order after the memory latency at the
@@ -79,10 +83,12 @@ layer of a job that finds the block idle.
 * Steps run back to back. The last step of a pass waits until every earlier
   pass is acknowledged. The post-processor acknowledges a pass once it has
   processed it, at one cycle per valid output pixel (two with OUT16).
-* An input load waits for the previous user of its slot, which frees the
-  slot near the start of its last step on it. The first pass of a row tile
-  waits until its output slot has been stored. A load also waits for the
-  write responses of earlier stores that overlap it.
+* The last step that reads a slot, activation or weight, releases it. The
+  operand fetch requests that step's last read two steps ahead of it, and a
+  load that waits for the slot presents its first read address 7 cycles
+  after that request. The first pass of a row tile waits until its output
+  slot has been stored. A load also waits for the write responses of earlier
+  stores that overlap it.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
   and issues a burst's address once the burst is buffered. The testbench
   memory answers a write burst one latency after its address, and never
@@ -93,23 +99,34 @@ layer of a job that finds the block idle.
   next layers are modelled.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
-as POST_WAIT when the last step of a pass waited for an acknowledge.
+no step ran, and as POST_WAIT when the last step of a pass waited for an
+acknowledge. For a layer's first step the count starts ``wait_origin``
+cycles after the layer's commands are issued, so a load held by a slot or a
+fence counts, but the previous layer's steps do not.
 
-The latencies below were measured at the AXI ports with a memory that keeps
-every ready high (``axi 40 100 1``), from the cycles in ``reads.log`` and
-``writes.log`` and from the status records. The path from the last load
-beat to the first store beat cannot be split at the ports, so only the sum
-of ``step_lead`` and the post-processor values is fixed by the traces.
+By default the model follows the streaming command processor of the
+specification, which changes four of the rules above. A step waits for the
+input row it reads, ``step_lead`` cycles after that row's last beat, and
+only the step that releases the slot waits for the whole load. The first
+row tile of every layer reads its first weight tile ahead of its input
+rows. Layer n waits only until 3 cycles after layer n - 2 completes,
+because status records are queued, and stores are no longer held behind the
+previous layer's status write. Stores still wait for a full output slot.
+For a design with the earlier command processor, which loads whole tiles
+and holds a layer for the status writes, give ``--whole-tile`` to
+``gen_cases.py`` or ``targets.py``.
 
-``status_done``, ``status_queue`` and ``slot_release`` were measured at
-``axi 40 80`` with the seeds of the cases. ``status_done`` is 77 to 78
-cycles on layers 2 to 5 of a job of six 1x1 layers on 4x4x8 maps that
-alternate their slots, where nothing else holds the loads.
-``status_queue`` rests on the one store of that job that was held (layer
-1). ``slot_release`` remains the least certain value, because the
-release is not visible at the ports and the model's own step timing
-scatters the estimates by tens of cycles. Every value from -10 to 0 keeps
-the committed cases within 3%, and -5 gives the smallest spread.
+The latencies below are the values the model uses. The specification's
+performance model section refers to this table. The values were measured
+at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
+from the cycles in ``reads.log`` and ``writes.log`` and from the status
+records, except the three release values and ``entry_free``, which the
+specification derives from the pipeline. The path from the last load beat
+to the first store beat cannot be split at the ports, so only the sum of
+``step_lead`` and the post-processor values is fixed by the traces.
+``status_done`` is 77 to 78 cycles on layers 2 to 5 of ``chain6_1x1``, where
+nothing else holds the loads, and ``status_queue`` rests on the one store of
+that job that was held.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -135,21 +152,52 @@ status_queue    6      completion of layer n - 1 to the first scratchpad read of
 ar_spacing      3      cycles between read addresses
 read_free       2      read beat to its buffer entry being free
 step_lead       10     last beat of a tile's loads to its first step
-wait_origin     6      first load address of a layer to the start of its
-                       DMA_WAIT count
+wait_origin     6      command issue of a layer to the start of its DMA_WAIT
+                       count
 drain           5      last cycle of a pass to drain valid
 post_ack        1      last pixel of a pass to its acknowledge
-slot_release    -5     start of the last step on a slot to the next load address
-                       for it
+release_read    4      releasing step's last read request to its first
+                       cycle, at least
+release_ahead   2      steps by which that read request leads the step
+release_address 7      that read request to the first address of a load
+                       waiting for the slot
 post_fill       5      acknowledge of a row tile's last pass to slot full
 store_lead      40     slot full to the store's first scratchpad read
 cascade_done    27     CASOUT slot full to layer completion
+entry_free      3      completion of layer n - 2 to the command issue of
+                       layer n, streaming command processor only
 =============== ====== ===========================================================
 
-The model also reports two figures per layer. The speedup estimate is
+The model also reports three figures per layer. The speedup estimate is
 ``P_a P_w / (mean activation terms x mean weight terms)`` over the layer's
 operands. The measured speedup charges a bit-serial array ``P_a P_w`` cycles
-for every step and divides by STEPPING.
+for every step and divides by STEPPING. The lane utilization is the layer's
+term pairs over ``1024 x STEPPING``, the share of lane cycles that carry a
+term pair.
+
+Where the model is not exact
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The memory of the testbench asserts its ready and valid flags at random
+  with 80% probability, and the model uses the mean rate. On layers shorter
+  than about 500 cycles this alone moves TOTAL by up to 3%.
+* Status record writes are not placed on the modelled write channel.
+* The specification lets the releasing step's last read come anywhere from
+  4 cycles to two steps ahead of it, depending on room in the operand
+  buffer, and the model takes two steps. Taking 4 cycles instead changes no
+  modelled TOTAL of the case list by more than 2.3%.
+* The design counts DMA_WAIT on chained layers close to the model
+  (``chain6_1x1`` layers 1 to 5: 189 to 198 cycles against 214) but much
+  less on fully connected layers with 5 or more weight segments (below), so
+  predicted DMA_WAIT is printed but not judged.
+* The design starts the computation of a fully connected layer with S
+  weight segments only after S - 4 of its loads, the input vector first,
+  have landed, and a layer with eight or more segments never completes
+  (``fc_eight_segments``). This was found from the read traces of single
+  fully connected layers with 3 to 9 segments. It costs time only from
+  seven segments on, where the computation also waits for segment 1. The
+  model follows the specification's stream, so ``fc_limit_chunks`` (seven
+  segments) runs 9.6% longer than predicted.
 
 Gesture network
 ~~~~~~~~~~~~~~~
@@ -172,9 +220,31 @@ pw4    1x1 QLinearConv, ReLU                     4x4x32
 fc5    1x1 QLinearConv on the HWC-flattened map  8
 ====== ========================================= ================
 
-As a case for the block the network is one job of five layers. dw3 keeps
-its output in the scratchpad for pw4 (CASOUT and CASIN), and the other maps
-go through SoC memory.
+As a case for the block the network is one job of five layers
+(``gesture_net``). dw3 keeps its output in the scratchpad for pw4 (CASOUT and
+CASIN), and the other maps go through SoC memory.
+
+``gesture_stream`` runs the network as you would deploy it. Every map that
+fits a slot and feeds a layer that can read a slot stays on chip, so conv1,
+conv2 and dw3 have CASOUT and conv2, dw3 and pw4 have CASIN. pw4 stores its
+map because a fully connected layer cannot read the scratchpad. Four frames
+are pushed as four queued jobs that share the weights, each with its own
+descriptors, input map and outputs. The first frame is the calibration
+input and the other three are drawn like it. The self-test checks every
+layer of every frame against onnxruntime.
+
+======= ======= ======== ====================================
+Layer   IN_A    OUT_A    Map
+======= ======= ======== ====================================
+conv1   0       2        CASOUT
+conv2   2       3        CASIN, CASOUT
+dw3     3       2        CASIN, CASOUT
+pw4     2       3        CASIN, stored
+fc5     1       2        stored
+======= ======= ======== ====================================
+
+No layer after conv1 names slot 0, so the next frame's first input can be
+loaded while fc5 runs.
 
 Running the model
 -----------------
@@ -302,6 +372,8 @@ pool_odd_r4                  7x7 pooled to 3x3, odd width and odd height
 masks_r6                     width 12, 12 filters, 16 filters to 4
 chain3_fence                 three layers chained through SoC memory
 cascade_pair                 CASOUT into CASIN with stride 2
+chain6_1x1                   six 4x4x8 1x1 layers chained through SoC
+                             memory with alternating slots
 column_strips_r5             one layer run as two strips by pitches
 r1_requant                   both R1 values inside a 1x1 layer
 radar_concurrent             radar DSP frames written during a job
@@ -319,11 +391,15 @@ reset_mid_layer              reset in a layer, an APB read in the first
 apb_after_reset              APB read in the first cycle after reset,
                              register reset values
 gesture_net                  the onnxruntime network as one job
+gesture_stream               the network cascaded on chip, four frames
+                             pushed as queued jobs
 multi_tile_dbl               generated, 6 row tiles by 2 weight tiles with
                              double buffering
 r8_store_bound_1x1           generated, stored 1x1 layer at Lmin (R8)
 toggle_zero50, toggle_dense  generated, the same map 50% zero and dense
 fc_limit_chunks              generated, 768 input chunks
+fc_eight_segments            fully connected, 14,424 weight words in eight
+                             segments
 ============================ ==============================================
 
 Cover points
@@ -368,17 +444,21 @@ targets``. It builds the top-level testbench with Verilator toggle counters
 on the PE registers, regenerates every case with the current model, runs
 ``dv/tests/lists/regression.txt`` together with ``toggle_dense`` and
 ``toggle_zero50``, and prints a table of every layer and a verdict per
-target. The table is also written to ``$(BUILD)/targets/results.txt``.
+target. A second table gives, for each layer of the gesture network cases
+and of the two toggle cases, the speedup estimate, the measured speedup
+(STEPS times the base precisions' product over STEPPING, from the status
+record) and the model's lane utilization (term pairs over 1,024 times
+STEPPING). The table is also written to ``$(BUILD)/targets/results.txt``.
 
 .. code-block:: sh
 
    make targets BUILD=$BUILD
 
 Every case runs at AXI latency 40 with 80% ready, as set by the ``axi``
-line of its script, and the script flags a case that does not. A full run
-takes about 10 minutes on 8 cores, of which about 4 are the build. A missed
-target does not fail the make target, but a target that could not be
-measured does.
+line of its script, and the script flags a case that does not. The cases
+run ``JOBS`` at a time and take about 10 minutes with ``JOBS=3`` after the
+build. A missed target does not fail the make target, but a target that
+could not be measured does.
 
 ================== ====== ===================================================
 Target             Limit  How it is judged
@@ -404,32 +484,49 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The last run covered 45 cases with 97 layers that have a model TOTAL and
-89 conv layers.
+The last run of ``make targets`` was made on the design with the earlier
+command processor, predicted with the rules that ``--whole-tile`` selects.
+It covered 48 cases with 124 layers that have a model TOTAL and 107 conv
+layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   met         45 of 45 cases
-Layer cycles       missed      2 of 97 layers over, worst 8.6%
-                               (``fc_limit_chunks``)
-DMA stalls         missed      84 of 89 conv layers over, worst 53.9%
-                               (``corner_min_values`` layer 0.1), 8.6% of
-                               all conv cycles
+Bit-exact output   missed      47 of 48 cases, ``fc_eight_segments`` never
+                               completes
+Layer cycles       missed      3 of 124 layers over: ``fc_eight_segments``
+                               (no record), ``fc_limit_chunks`` 9.6%,
+                               ``gesture_net`` seed 2 layer 0.3 3.1%
+DMA stalls         missed      98 of 107 conv layers over, worst 73.1%
+                               (``chain6_1x1`` layer 0.4), 8.0% of all
+                               conv cycles
 PE toggles         met         59.2% (261,929,712 against 442,511,261)
 ================== =========== ============================================
 
-The fully connected layer of 12,288 inputs takes 8.6% longer than the model
-predicts, and the model counts about 7,300 of its cycles as neither stepping
-nor waiting, so its weight stream is modelled wrongly.
+The two fully connected misses come from the design's weight stream, which
+does not follow the specification (see the cycle model's limits above).
+Every other layer is within 3.0% of the model, and the 1x1 layers of
+``chain6_1x1`` within 2.5%. The pointwise layer pw4 of the gesture network,
+which reads dw3's map from the slot, runs 9 to 12 cycles longer than the
+model in every instance, so one of the cascade latencies is short.
 
 The DMA_WAIT shares agree with the model's own prediction within one point
-on most conv layers. Most of the stall is the first input load of a small
-layer, which no compute can hide at latency 40, and the wait of a chained
-layer for its predecessor's stores. Only the large layers stay near the
-limit (``multi_tile_dbl`` 1.7%, ``toggle_dense`` 5.7%), and the stored
-pointwise layer ``r8_store_bound_1x1`` waits 11.6% for its output slot as
-design review R8 predicted.
+on most conv layers, and within 8 points on the chained layers of
+``chain6_1x1`` (about 70% against 77%). Most
+of the stall is the first input load of a small layer, which no compute can
+hide at latency 40, and the wait of a chained layer for its predecessor's
+stores. Only the large layers stay near the limit (``multi_tile_dbl`` 1.7%,
+``toggle_dense`` 5.7%), and the stored pointwise layer
+``r8_store_bound_1x1`` waits 11.6% for its output slot as design review R8
+predicted. In ``gesture_stream`` conv1 waits 5.5% to 8.0% for its input
+frame, conv2 0.4% and pw4 7.1% to 8.1%.
+
+The speedup table shows the measured speedup between 4.06 and 5.92 on every
+INT8 layer, against estimates of 8.3 to 29.4. ``toggle_dense`` and
+``toggle_zero50`` both measure 4.06 (39,550 and 39,541 cycles) although the
+estimate doubles from 8.28 to 16.59, and their lane utilization is 47.0% and
+23.5%. conv1 of the gesture network, with 2 input channels, uses 2.6% of its
+lane cycles and dw3 0.8%. The architecture guide explains the gap.
 
 The toggle ratio is dominated by the histogram, as shown below.
 

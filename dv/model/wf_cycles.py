@@ -15,7 +15,7 @@ WRITE_BEATS = 64
 
 @dataclass
 class Latencies:
-    """Memory settings and block latencies in cycles, as measured at the ports."""
+    """Memory settings and block latencies in cycles, as the verification guide lists them."""
     axi_latency: int = 40
     ready_rate: float = 0.8
     cmd_start: int = 1
@@ -33,10 +33,24 @@ class Latencies:
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
-    slot_release: int = -5
+    release_read: int = 4
+    release_ahead: int = 2
+    release_address: int = 7
     post_fill: int = 5
     store_lead: int = 40
     cascade_done: int = 27
+
+    # Streaming command processor: rows land one by one, status records queue
+    streaming: bool = True
+    entry_free: int = 3
+
+
+# Rules every model instance starts from, switched by the case generator
+DEFAULT_RULES = {}
+
+
+def default_latencies():
+    return Latencies(**DEFAULT_RULES)
 
 
 @dataclass
@@ -153,6 +167,7 @@ class ReadItem:
     gate_release: list = field(default_factory=list)
     fence: tuple = None
     done: float = None
+    run_done: list = None
 
 
 @dataclass(eq=False)
@@ -167,6 +182,10 @@ class Unit:
     reads: list = field(default_factory=list)
     release: list = field(default_factory=list)
     cascade_from: int = -1
+    rows_from: ReadItem = None
+    row_needs: list = field(default_factory=list)
+    before_last: list = field(default_factory=list)
+    body_end: float = None
     end: float = None
 
 
@@ -194,6 +213,23 @@ def store_runs(layer, y_lo, y_hi):
     return runs
 
 
+def pass_row_needs(layer, record, lengths, first_row):
+    """Return (step offset, slot row) where a pass first needs a later input row."""
+    needs = []
+    offset = 0
+    highest = -1
+    per_ky = layer.kw * layer.cpk
+    for step, length in enumerate(lengths):
+        chunk, row = divmod(step, record.rows)
+        ky = chunk // per_ky
+        in_row = (record.y + row) * layer.stride + ky - layer.padt
+        if 0 <= in_row < layer.in_h and in_row - first_row > highest:
+            highest = in_row - first_row
+            needs.append((offset, highest))
+        offset += int(length)
+    return needs
+
+
 def input_rows(layer, y_lo, y_hi):
     s = layer.stride
     lo = max(0, y_lo * s - layer.padt)
@@ -205,7 +241,7 @@ class JobModel:
     """Predict per-layer cycles of the jobs of one case, all pushed at once."""
 
     def __init__(self, jobs, lat=None):
-        self.lat = lat or Latencies()
+        self.lat = lat or default_latencies()
         self.layers = []
         self.job_of = []
         self.first_in_job = []
@@ -285,6 +321,18 @@ class JobModel:
 
         for i, (y_lo, y_hi) in enumerate(row_tiles):
 
+            # Reuse a single weight tile across row tiles
+            loads = [None] * len(weight_tiles)
+            if single and shared is not None:
+                loads[0] = shared
+
+            # Read the first weight tile ahead of the first input rows
+            if self.lat.streaming and i == 0:
+                g_lo, g_hi = weight_tiles[0]
+                loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
+                                             (g_hi - g_lo) * gw, body)
+                shared = loads[0]
+
             # Load the input rows of the row tile
             in_item = None
             if not layer.casin:
@@ -299,13 +347,9 @@ class JobModel:
             else:
                 in_slot = layer.in_a
 
-            # Reuse a single weight tile across row tiles
-            loads = [None] * len(weight_tiles)
-            if single and shared is not None:
-                loads[0] = shared
-
             # Run the passes of every weight tile
             last_unit = None
+            streaming = self.lat.streaming and in_item is not None and bool(in_item.runs)
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
                     loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
@@ -318,13 +362,23 @@ class JobModel:
                                                record.first_step + record.steps]
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
+                    unit.before_last = [int(x) for x in lengths[-3:-1]]
+                    if streaming:
+                        unit.rows_from = in_item
+                        unit.row_needs = pass_row_needs(layer, record, lengths, lo)
                     if n == 0:
-                        unit.reads = [w_item] + ([in_item] if in_item else [])
+                        unit.reads = [w_item]
+                        if in_item and not streaming:
+                            unit.reads.append(in_item)
                         if layer.casin:
                             unit.cascade_from = m - 1
                         if j == 0:
                             unit.release = self._slot_gate(layer.out_slot(i))
                     last_unit = unit
+
+            # The slot is released by its last step, which waits for the whole load
+            if streaming:
+                last_unit.reads.append(in_item)
                 if not single or i == len(row_tiles) - 1:
                     self.ring_release[w_slot] = ("unit", last_unit.index)
 
@@ -408,7 +462,6 @@ class JobModel:
         self.prev_end = 0.0
         self.layer_start = {}
         self.issue_time = {}
-        self.first_ar = {}
         self.completion = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
@@ -425,9 +478,35 @@ class JobModel:
         if kind == "unit":
             self._advance_units(target)
             unit = self.units[target]
-            return unit.end - unit.last + self.lat.slot_release
+            return self._release(unit)
         self._advance_store(target)
         return target.release
+
+    def _release(self, unit):
+        """Return the first read address of a load that waits for the slot a step releases.
+
+        The operand fetch requests the releasing step's last read up to
+        release_ahead steps ahead of it, and at least release_read cycles before it.
+        """
+        lat = self.lat
+        start = unit.end - unit.last
+        back = lat.release_ahead
+        current = unit
+        body_end = unit.body_end
+        while back > 0:
+            for length in reversed(current.before_last):
+                if back == 0:
+                    break
+                body_end -= length
+                start = body_end
+                back -= 1
+            if back == 0 or current.index == 0:
+                break
+            current = self.units[current.index - 1]
+            start = current.end - current.last
+            body_end = current.body_end
+            back -= 1
+        return start - lat.release_read + lat.release_address
 
     def _start(self, m):
         if m not in self.layer_start:
@@ -470,9 +549,11 @@ class JobModel:
         if layer.casout and m + 1 < len(self.layers):
             t = max(t, self._check(m + 1) + setup)
 
-        # Wait for the status write of layer m - 2 to be answered
+        # Wait for a free layer entry: layer m - 2 completed, and its status
+        # write answered unless status records are queued
         if m >= 2:
-            t = max(t, self._completion(m - 2) + lat.status_done)
+            hold = lat.entry_free if lat.streaming else lat.status_done
+            t = max(t, self._completion(m - 2) + hold)
         self.issue_time[m] = t
         return t
 
@@ -510,11 +591,11 @@ class JobModel:
                         self._advance_store(store)
                         t = max(t, store.response)
             done = t
+            item.run_done = []
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
                     done = max(done, self.rd.burst(t, beats))
-                    if item.kind != "desc":
-                        self.first_ar.setdefault(item.layer, self.rd.ar_free - lat.ar_spacing)
+                item.run_done.append(done)
             item.done = done
             self.read_cursor += 1
 
@@ -542,16 +623,31 @@ class JobModel:
             begin = max(free, data_ready)
             counted_from = free
             if first_of_layer:
-                origin = self.first_ar.get(m, self._issue(m)) + lat.wait_origin
+                origin = self._issue(m) + lat.wait_origin
                 counted_from = max(free, origin)
             self.result[m].dma_wait += max(0.0, begin - counted_from)
 
+            # Wait step by step for the input rows as they land
+            cursor = begin
+            position = 0
+            if unit.rows_from is not None:
+                self._advance_reads(unit.rows_from)
+                landed = unit.rows_from.run_done
+                for offset, row in unit.row_needs:
+                    cursor += offset - position
+                    position = offset
+                    ready = landed[row] + lat.step_lead
+                    if ready > cursor:
+                        self.result[m].dma_wait += ready - cursor
+                        cursor = ready
+
             # Hold the last step of a pass until every earlier pass is acknowledged
-            body_end = begin + unit.duration - unit.last
+            body_end = cursor + unit.duration - unit.last - position
             last_begin = body_end
             if unit.pass_end and self.acks:
                 last_begin = max(body_end, self.acks[-1])
             self.result[m].post_wait += last_begin - body_end
+            unit.body_end = body_end
             unit.end = last_begin + unit.last
             self.prev_end = unit.end
 
@@ -571,11 +667,12 @@ class JobModel:
             store = self.stores[self.store_cursor]
             if store.fill_unit >= self.unit_cursor:
                 return
-            ready = self.fill_time[store.fill_unit] + self.lat.store_lead
+            lat = self.lat
+            ready = self.fill_time[store.fill_unit] + lat.store_lead
 
             # Hold the store until the previous layer's status write is queued
-            if store.layer >= 1:
-                ready = max(ready, self._completion(store.layer - 1) + self.lat.status_queue)
+            if store.layer >= 1 and not lat.streaming:
+                ready = max(ready, self._completion(store.layer - 1) + lat.status_queue)
             last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
