@@ -362,7 +362,7 @@ module wf_tenc (
   // Stretch the step to the minimum length of the set
   assign tenc_len = (step_max(tenc_len_s3) > tenc_lmin_s1) ? step_max(tenc_len_s3) : tenc_lmin_s1;
 
-  // Start when the schedule is ready, the last step ends and the drain has room
+  // Start the step decided in the previous cycle unless a clear arrives
   assign tenc_engine_free = !tenc_step || (tenc_left == {NPU_LEN_W{1'b0}});
   assign tenc_start = tenc_start_due && !cmd_clear;
   assign tenc_continue = tenc_step && (tenc_left != {NPU_LEN_W{1'b0}});
@@ -370,7 +370,8 @@ module wf_tenc (
   assign tenc_window_next = tenc_start ? {TENC_WIN_W{1'b0}} : tenc_window + 1'b1;
 
   // Decide one cycle ahead whether the next cycle starts a step, from the state
-  // this cycle leaves behind. The registered decision is copied into every lane,
+  // this cycle leaves behind: the schedule is ready, the last step ends and the
+  // drain has room. The registered decision is copied into every lane,
   // so no enable of the serializers passes through logic in its own cycle. A
   // drain acknowledge therefore frees a held last step one cycle later.
   assign tenc_sched_next = tenc_valid_s1 && !tenc_start && (tenc_age_s1 >= TENC_SCHED_NEAR);

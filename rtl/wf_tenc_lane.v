@@ -46,18 +46,18 @@ module wf_tenc_lane (
   output wire [NPU_ROWS-1:0] lane_row_sign;
   output wire [NPU_ROWS*NPU_EXP_W-1:0] lane_row_exp;
 
-  reg                  lane_load;
-  reg                  lane_period;
-  reg                  lane_tick;
-  reg                  lane_stop;
-  reg [LANE_CNT_W-1:0] lane_width;
-  reg [LANE_CNT_W-1:0] lane_phase;
-  reg [LANE_CNT_W-1:0] lane_periods;
-  reg [LANE_CNT_W-1:0] lane_width_next;
-  reg [LANE_CNT_W-1:0] lane_phase_next;
-  reg [LANE_CNT_W-1:0] lane_periods_next;
-  wire                 lane_go;
-  wire                 lane_period_end;
+  reg                   lane_load;
+  reg                   lane_period;
+  reg                   lane_tick;
+  reg                   lane_stop;
+  reg  [LANE_CNT_W-1:0] lane_width;
+  reg  [LANE_CNT_W-1:0] lane_phase;
+  reg  [LANE_CNT_W-1:0] lane_periods;
+  reg  [LANE_CNT_W-1:0] lane_width_next;
+  reg  [LANE_CNT_W-1:0] lane_phase_next;
+  reg  [LANE_CNT_W-1:0] lane_periods_next;
+  wire                  lane_go;
+  wire                  lane_period_end;
   genvar opd;
 
   // A lane with no activation or no weight term stays idle for the step

@@ -233,11 +233,11 @@ module wf_tenc_chk (
     end
     if (tenc_start) begin
       for (int i = 0; i < NPU_COL_LANES; i++)
-      chk_act_terms[i] = $countones(
-          tenc_act_pos[i*NPU_OPD_W+:NPU_OPD_W] | tenc_act_neg[i*NPU_OPD_W+:NPU_OPD_W]);
+      chk_act_terms[i] =
+          $countones(tenc_act_pos[i*NPU_OPD_W+:NPU_OPD_W] | tenc_act_neg[i*NPU_OPD_W+:NPU_OPD_W]);
       for (int i = 0; i < NPU_ROW_LANES; i++)
-      chk_wgt_terms[i] = $countones(
-          tenc_wgt_pos[i*NPU_OPD_W+:NPU_OPD_W] | tenc_wgt_neg[i*NPU_OPD_W+:NPU_OPD_W]);
+      chk_wgt_terms[i] =
+          $countones(tenc_wgt_pos[i*NPU_OPD_W+:NPU_OPD_W] | tenc_wgt_neg[i*NPU_OPD_W+:NPU_OPD_W]);
     end
   end
 
