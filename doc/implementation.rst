@@ -211,10 +211,16 @@ two checks.
    and the accumulator outputs must read zero.
 2. ``gate-top`` maps the netlist onto the cell functions of the Liberty file
    with Yosys, flattens it, and builds the top-level testbench in Verilator
-   with this netlist in place of ``rtl/wf_pe.v``. The checker bound into
+   with this netlist in place of ``rtl/wf_pe.v``. The PE is verilated once
+   as a hierarchical block, because Verilator otherwise elaborates all 64
+   gate-level copies and needs more than 10 GB. The checker bound into
    ``wf_pe`` is left out because the netlist has none of its signals. One
    top-level case (``GATE_CASE``, ``conv3x3_s1_pad1_int8`` by default) is
    then run and checked against the reference model.
+
+``GATE_NETLIST`` selects another netlist of the PE, for example the
+synthesized ``1_2_yosys.v`` of the same build. The Verilator build takes
+about 9 minutes and 3 GB.
 
 Results
 -------
