@@ -180,33 +180,21 @@ proc time_view {name count} {
   return [list $setup_table $hold_table]
 }
 
-# Return the worst path end into a set of pins, or an empty string
-proc worst_end {pins delay corner} {
-  set worst ""
-  foreach path_end [find_timing_paths -to $pins -path_delay $delay -corner $corner \
-                      -group_path_count 1 -endpoint_path_count 1] {
-    if {$worst eq "" || [get_property $path_end slack] < [get_property $worst slack]} {
-      set worst $path_end
-    }
-  }
-  return $worst
-}
-
 # Time setup at slow and hold at fast into each unit, and list its worst paths
 proc time_units {view count} {
   upvar unit_ends unit_ends unit_slack unit_slack
   set tables {}
   dict for {unit pins} $unit_ends {
     foreach {delay corner check} {max slow setup min fast hold} {
-      set path_end [worst_end $pins $delay $corner]
-      if {$path_end eq ""} {
+      set path_ends [find_timing_paths -to $pins -path_delay $delay -corner $corner \
+                       -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $path_ends] == 0} {
         dict set unit_slack $unit $view $check "-"
         continue
       }
-      dict set unit_slack $unit $view $check [format "%.3f" [get_property $path_end slack]]
-      lappend tables [path_table "Worst $check paths into $unit, $view" \
-        [find_timing_paths -to $pins -path_delay $delay -corner $corner \
-          -group_path_count $count -endpoint_path_count 1 -sort_by_slack]]
+      dict set unit_slack $unit $view $check \
+        [format "%.3f" [get_property [lindex $path_ends 0] slack]]
+      lappend tables [path_table "Worst $check paths into $unit, $view" $path_ends]
     }
   }
   return [join $tables "\n"]
