@@ -162,8 +162,9 @@ Layout
 
 The whole design is far too large to lay out here, so the layout is done
 unit by unit, and the unit that is laid out is the PE (``wf_pe``). It is the
-tile that makes up the array and is repeated 64 times, and at about 17,500
-cells it is routed in well under an hour with four cores. A smaller array
+tile that makes up the array and is repeated 64 times, and at 17,490 cells
+it is well below the 30,000 cells that the flow routes in about an hour on
+eight cores. A smaller array
 chosen by a define was not used, because the command processor, the DMA, the
 operand fetch and the post-processor do not shrink with the array and keep
 the block above 150,000 cells.
@@ -263,7 +264,37 @@ and 33 buffers, 2.959 ns of slack).
 PE layout
 ~~~~~~~~~
 
-PNR_RESULTS
+The PE layout was run with ``make pnr`` with four cores on a shared
+machine. Synthesis gives 17,490 cells, 726 of them flops, in 208,605 um2,
+and the floorplan a die of 716 x 716 um. Placement, clock tree synthesis
+(12 hold buffers) and global routing completed. After global routing, with
+parasitics estimated from the global routes, the report of the flow shows:
+
+================================ ==========================================
+Figure                           Value
+================================ ==========================================
+worst setup slack, both corners  0.12 ns (``arr_acc_s4`` to
+                                 ``pe_drain_next``)
+worst hold slack, both corners   0.21 ns
+setup and hold violations        none
+antenna violations               none after one repair diode
+================================ ==========================================
+
+The machine was loaded far beyond its eight cores during the run, and
+global routing took 38 minutes, most of it in pin access. Detailed routing
+did not complete in the time available, so ``make pnr-check`` has no final
+report to read and the layout has not passed. You can resume the run in the
+same build folder, where ORFS starts again from the global route.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``GATE_NETLIST`` set to the synthesized netlist of the PE layout build
+(``1_2_yosys.v``), ``make gate`` passed. The reset test ended with
+``pe_clk_en`` low and no unknown output bit, and ``conv3x3_s1_pad1_int8``
+passed against the reference model. The same testbench also passed
+``conv_int16`` and ``dense_worst``. The routed netlist ``6_final.v`` has not
+been simulated, because the layout did not finish.
 
 Known violations
 ~~~~~~~~~~~~~~~~
