@@ -160,12 +160,12 @@ Report                            Contents
 Layout
 ------
 
-The whole design is far too large to lay out here, so the layout is done
-unit by unit, and the unit that is laid out is the PE (``wf_pe``). It is the
-tile that makes up the array and is repeated 64 times, and at 17,490 cells
-it is well below the 30,000 cells that the flow routes in about an hour on
-eight cores. A smaller array
-chosen by a define was not used, because the command processor, the DMA, the
+The whole design, at 1.66 million cells, is far above what the flow can lay
+out in an hour, so the layout is done unit by unit, and the unit that is
+laid out is the PE (``wf_pe``). It is the tile that makes up the array and
+is repeated 64 times, and at 17,490 cells it is well below the 30,000 cells
+that the flow routes in about an hour on eight cores. A smaller array chosen
+by a define was not used, because the command processor, the DMA, the
 operand fetch and the post-processor do not shrink with the array and keep
 the block above 150,000 cells.
 
@@ -195,8 +195,8 @@ report or section. The layout passes when:
 
 The PE's IO budgets are those of every unit run. Its output
 ``pe_drain_next`` is the next value of the accumulators, combinational
-from the inputs ``arr_acc_s4`` and ``arr_last_s4``, so that path carries
-both budgets, 7.5 ns in all, and is the worst path of the layout.
+from the input ``arr_acc_s4``, so that path carries both budgets, 7.5 ns in
+all, and is the worst path of the layout.
 
 Gate-level simulation
 ---------------------
