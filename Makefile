@@ -111,7 +111,7 @@ synth:
 	cd $(BUILD)/synth && TMPDIR=/tmp TERM=dumb $(SYNTH_ORFS) synth
 	@echo "synth: OpenSTA at the slow and fast corners"
 	cd $(BUILD)/synth && $(SYNTH_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(JOBS)"
+	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(SYNTH_CORES)"
 
 # Lay out one unit with the stock ORFS flow and check its reports
 PNR_TOP ?= wf_pe
