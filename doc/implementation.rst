@@ -24,9 +24,9 @@ the repository:
    make synth BUILD=/path/to/build
 
 The flow writes its results, logs and reports below ``BUILD/synth``. Yosys
-takes about 30 minutes for the whole design on a shared 8-core machine, and
-the timing script about 20 minutes more, in up to 6 GB of memory. You can also synthesize a
-single unit by naming it as the top:
+and the database take about 31 minutes for the whole design on a loaded
+8-core machine, and the timing script about 20 minutes more, in up to 6 GB
+of memory. You can also synthesize a single unit by naming it as the top:
 
 .. code-block:: sh
 
