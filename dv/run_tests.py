@@ -13,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 CHECKER = os.path.join(ROOT, "dv", "model", "check_case.py")
 GENERATOR = os.path.join(ROOT, "dv", "model", "gen_cases.py")
+RANDOM_GENERATOR = os.path.join(ROOT, "dv", "model", "gen_random.py")
 
 
 def parse_list(path):
@@ -151,7 +152,8 @@ def main():
         generated = os.path.abspath(os.path.join(args.out, "gen"))
         print(f"generating {len(missing)} cases into {generated}", flush=True)
         for name in missing:
-            result = subprocess.run([sys.executable, GENERATOR, "--out", generated, name])
+            generator = RANDOM_GENERATOR if name.startswith("random_") else GENERATOR
+            result = subprocess.run([sys.executable, generator, "--out", generated, name])
             if result.returncode != 0:
                 print(f"case generator failed on {name} (exit {result.returncode})", flush=True)
         args.cases.insert(0, generated)

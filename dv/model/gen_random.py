@@ -1,0 +1,344 @@
+#!/usr/bin/env python3
+# Constrained-random job generator
+
+import argparse
+import os
+import re
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gen_cases import random_values, set_scale  # noqa: E402
+from wf_case import (CTRL_RUN, IRQ_ALL, REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS,  # noqa: E402
+                     REG_JOBS_DONE, REG_STATUS, Case)
+from wf_cycles import Latencies  # noqa: E402
+from wf_layer import (CODE_OK, OP_CONV, OP_DWCONV, OP_FC, SLOT_WORDS,  # noqa: E402
+                      WGT_SLOT_WORDS, Layer, check_layer, run_layer)
+from wf_schedule import build_schedule  # noqa: E402
+
+NAME = re.compile(r"^random_(\d+)$")
+CTRL_RUN_NO_PWR = CTRL_RUN & ~0x100
+LATENCIES = (1, 2, 8, 20, 40, 40, 80, 160)
+READY_PERCENT = (10, 30, 50, 80, 80, 95, 100)
+MAX_STEPPING = 5000
+MAX_JOB_STEPPING = 10000
+MAX_CASE_STEPPING = 16000
+MAX_DRAWS = 400
+
+
+class Draw:
+    """Random choices of one seed, with the case they build."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        rng = self.rng
+        self.latency = int(rng.choice(LATENCIES))
+        self.ready = int(rng.choice(READY_PERCENT))
+        self.pwr_en = rng.random() < 0.75
+        self.case = Case(f"random_{seed}", seed,
+                         Latencies(axi_latency=self.latency, ready_rate=self.ready / 100))
+        self.case.next_free = 0x1000 + 8 * int(rng.integers(0, 512))
+
+    def chance(self, p):
+        return self.rng.random() < p
+
+    def pick(self, values):
+        return values[int(self.rng.integers(0, len(values)))]
+
+    def between(self, low, high):
+        return int(self.rng.integers(low, high + 1))
+
+    def alloc(self, nbytes):
+        # Place regions at random 8-byte offsets so that bursts meet 4 KiB boundaries
+        self.case.next_free += 8 * self.between(0, 300)
+        return self.case.alloc(max(nbytes, 8), align=self.pick((8, 8, 64, 4096)))
+
+
+def draw_slots(d, layer):
+    order = [int(s) for s in d.rng.permutation(4)]
+    layer.in_a, layer.in_b, layer.out_a, layer.out_b = order
+    rows = len(layer.row_tiles)
+    layer.in_dbl = not layer.casin and d.chance(0.7 if rows > 1 else 0.2)
+    layer.out_dbl = not layer.casout and d.chance(0.7 if rows > 1 else 0.2)
+
+
+def draw_tiles(d, layer):
+    """Draw T among the legal even values and TG among the groups that fit a weight slot."""
+    s = layer.stride
+    legal = []
+    for t in range(2, min(layer.out_h + (layer.out_h & 1), 254) + 1, 2):
+        in_rows = layer.in_h if layer.casin else min(layer.in_h, (t - 1) * s + layer.kh)
+        stored = layer.st_h if layer.casout else (t // 2 if layer.pool else t)
+        if layer.casin and t < layer.out_h:
+            continue
+        if in_rows * layer.in_rw <= SLOT_WORDS and stored * layer.out_rw <= SLOT_WORDS:
+            legal.append(t)
+    if not legal:
+        return False
+    layer.t = d.pick(legal) if d.chance(0.6) else legal[-1]
+    fit = WGT_SLOT_WORDS // layer.group_words
+    if fit == 0:
+        return False
+    top = min(layer.ngroups, fit)
+    layer.tg = d.between(1, top)
+    if layer.tg == layer.ngroups and d.chance(0.2):
+        layer.tg = min(255, layer.ngroups + d.between(1, 8))
+    return True
+
+
+def draw_shape(d, op, casin_from=None):
+    """Return a Layer with drawn type, precision, kernel and shape, or None."""
+    layer = Layer(op=op)
+    layer.act16 = casin_from.out16 if casin_from is not None else d.chance(0.35)
+    layer.wgt16 = d.chance(0.35)
+    layer.out16 = d.chance(0.35)
+    layer.relu = d.chance(0.5)
+    if op == OP_FC:
+        layer.kh = layer.kw = 1
+        layer.padt = layer.padb = layer.padl = layer.padr = 0
+        layer.in_w = layer.in_h = 1
+        layer.in_c = d.pick((d.between(1, 64), d.between(1, 600), d.between(500, 3000)))
+        layer.out_c = d.between(1, 40)
+        return layer
+    layer.stride2 = d.chance(0.4)
+    layer.kh = d.between(1, 7) if d.chance(0.5) else d.pick((1, 3, 3, 5))
+    layer.kw = layer.kh if d.chance(0.6) else d.between(1, 7)
+    layer.padt, layer.padb, layer.padl, layer.padr = (d.between(0, 3) for _ in range(4))
+    if casin_from is not None:
+        layer.casin = True
+        layer.in_h, layer.in_w, layer.in_c = casin_from.st_h, casin_from.st_w, casin_from.out_c
+    else:
+        limit = d.pick((6, 12, 20, 34))
+        layer.in_h = d.between(1, limit)
+        layer.in_w = d.between(1, limit)
+        layer.in_c = d.pick((d.between(1, 8), d.between(1, 24), d.between(8, 40)))
+    if op == OP_DWCONV:
+        layer.out_c = layer.in_c
+    else:
+        layer.out_c = d.pick((d.between(1, 8), d.between(1, 24), d.between(8, 40)))
+    if layer.in_w + layer.padl + layer.padr < layer.kw:
+        return None
+    if layer.in_h + layer.padt + layer.padb < layer.kh:
+        return None
+    layer.pool = layer.out_w >= 2 and layer.out_h >= 2 and d.chance(0.3)
+    return layer
+
+
+def draw_operands(d, layer, inputs):
+    zeros = d.pick((0.0, 0.0, 0.3, 0.7))
+    if layer.op == OP_DWCONV:
+        shape = (layer.out_c, layer.kh, layer.kw)
+    elif layer.op == OP_FC:
+        shape = (layer.out_c, layer.in_c)
+    else:
+        shape = (layer.out_c, layer.kh, layer.kw, layer.in_c)
+    layer.weights = random_values(d.rng, shape, layer.wgt16, zeros)
+    grid = np.asarray(inputs).reshape((1, 1, -1)) if layer.op == OP_FC else np.asarray(inputs)
+    set_scale(layer, grid, d.rng, spread=d.pick((0.6, 1.3, 3.0)))
+
+
+def place(d, layer, inputs, source=None):
+    """Place pitches, addresses, input map and weights of a drawn layer."""
+    c = d.case
+    chained = source is not None and not layer.casin
+    if layer.casin:
+        layer.in_pitch = 0
+    elif chained:
+        layer.in_addr, layer.in_pitch = source.out_addr, source.out_pitch
+    else:
+        layer.in_pitch = layer.in_w * layer.in_wpp + (d.between(0, 3) if d.chance(0.3) else 0)
+        layer.in_addr = d.alloc(8 * layer.in_h * layer.in_pitch)
+        grid = np.asarray(inputs).reshape((1, 1, -1)) if layer.op == OP_FC else inputs
+        c.put_map(layer.in_addr, layer.in_pitch, grid, layer.act16)
+    layer.w_addr = d.alloc(8 * layer.ngroups * layer.group_words)
+    if layer.casout:
+        layer.out_pix = layer.out_pitch = 0
+        layer.out_addr = 0
+    else:
+        layer.out_pix = layer.out_wpp + (d.between(1, 2) if d.chance(0.2) else 0)
+        layer.out_pitch = layer.st_w * layer.out_pix + (d.between(1, 4) if d.chance(0.3) else 0)
+        layer.out_addr = d.alloc(8 * layer.st_h * layer.out_pitch)
+
+
+def draw_layer(d, first, last, previous, previous_outputs):
+    """Draw one legal layer of a job; return (layer, inputs, chained) or None."""
+    cascade = (previous is not None and previous.casout)
+    chain = (previous is not None and not cascade and previous.op != OP_FC
+             and previous.out_pix == previous.out_wpp and d.chance(0.5))
+    if cascade:
+        op = OP_CONV if d.chance(0.6) else OP_DWCONV
+        layer = draw_shape(d, op, casin_from=previous)
+        inputs = previous_outputs
+    elif chain:
+        op = d.pick((OP_CONV, OP_CONV, OP_DWCONV, OP_FC))
+        layer = draw_shape(d, op)
+        if layer is None:
+            return None
+        height, width, channels = previous_outputs.shape
+        if op == OP_FC:
+            return None
+        layer.in_h, layer.in_w, layer.in_c = height, width, channels
+        layer.act16 = previous.out16
+        if op == OP_DWCONV:
+            layer.out_c = channels
+        if layer.in_w + layer.padl + layer.padr < layer.kw:
+            return None
+        if layer.in_h + layer.padt + layer.padb < layer.kh:
+            return None
+        layer.pool = layer.pool and layer.out_w >= 2 and layer.out_h >= 2
+        inputs = previous_outputs
+    else:
+        op = d.pick((OP_CONV, OP_CONV, OP_DWCONV, OP_FC))
+        layer = draw_shape(d, op)
+        if layer is None:
+            return None
+        shape = (layer.in_c,) if op == OP_FC else (layer.in_h, layer.in_w, layer.in_c)
+        inputs = random_values(d.rng, shape, layer.act16, d.pick((0.0, 0.0, 0.4, 0.8)))
+    if layer is None:
+        return None
+    if layer.out_w > 1023 or layer.out_h > 1023 or layer.group_words > 16383:
+        return None
+
+    # Keep the output on chip for the next layer now and then
+    if not last and layer.op != OP_FC and d.chance(0.3):
+        layer.casout = True
+        layer.next_s2 = 0
+    if layer.op != OP_FC and not draw_tiles(d, layer):
+        return None
+    if layer.op != OP_FC:
+        draw_slots(d, layer)
+    else:
+        order = [int(s) for s in d.rng.permutation(4)]
+        layer.in_a, layer.out_a = order[0], order[1]
+    if cascade:
+        layer.in_a = previous.out_a
+        others = [s for s in range(4) if s != layer.in_a]
+        layer.out_a, layer.out_b = (int(s) for s in d.rng.permutation(others)[:2])
+    if layer.op == OP_FC:
+        in_chunks = -(-layer.in_c // 16)
+        if in_chunks > 8 * (SLOT_WORDS // layer.wpc):
+            return None
+    draw_operands(d, layer, inputs)
+    return layer, inputs, chain
+
+
+def cost(layer, inputs):
+    return build_schedule(layer, inputs).stepping
+
+
+def draw_job(d, count):
+    """Draw a job of count layers that passes the descriptor check; return its layers."""
+    for _ in range(MAX_DRAWS):
+        saved = dict(d.case.memory), dict(d.case.state), d.case.next_free
+        layers, outputs, previous, total = [], None, None, 0
+        for index in range(count):
+            drawn = None
+            for _ in range(MAX_DRAWS):
+                drawn = draw_layer(d, index == 0, index == count - 1, previous, outputs)
+                if drawn is None:
+                    continue
+                layer, inputs, _ = drawn
+                if layer.casout and index + 1 < count:
+                    layer.next_s2 = 0
+                stepping = cost(layer, inputs)
+                if stepping > MAX_STEPPING:
+                    drawn = None
+                    continue
+                break
+            if drawn is None:
+                break
+            layer, inputs, chained = drawn
+            place(d, layer, inputs, source=previous if chained else None)
+            layers.append(layer)
+            total += cost(layer, inputs)
+            outputs = run_layer(layer, inputs.reshape(1, 1, -1) if layer.op == OP_FC else
+                                inputs)
+            previous = layer
+        if len(layers) == count and total <= MAX_JOB_STEPPING and legal(layers):
+            return layers
+        d.case.memory, d.case.state, d.case.next_free = saved
+    raise RuntimeError(f"seed {d.seed}: no legal job after {MAX_DRAWS} draws")
+
+
+def legal(layers):
+    """Fix the cascade strides and check every descriptor of a job."""
+    for index, layer in enumerate(layers):
+        nxt = layers[index + 1] if index + 1 < len(layers) else None
+        if layer.casout and nxt is not None:
+            layer.next_s2 = nxt.s2
+    for index, layer in enumerate(layers):
+        prev = layers[index - 1] if index else None
+        nxt = layers[index + 1] if index + 1 < len(layers) else None
+        if check_layer(layer, prev, nxt, index == 0, nxt is None) != CODE_OK:
+            return False
+    return True
+
+
+def random_case(seed):
+    """Build the case of one seed: up to four jobs of up to three layers."""
+    d = Draw(seed)
+    c = d.case
+    c.total_tolerance = None
+    jobs = []
+    stepping = 0
+    for _ in range(d.pick((1, 1, 2, 2, 3, 4))):
+        count = d.pick((1, 1, 2, 2, 3))
+        layers = draw_job(d, count)
+        jobs.append(c.add_job(layers))
+        stepping += sum(s.stepping for s in jobs[-1]["schedules"])
+        if stepping > MAX_CASE_STEPPING:
+            break
+    c.finish()
+    assert c.err_info is None, f"seed {seed}: drawn job fails with {c.err_info:#x}"
+
+    # Push every job, some of them with a pause, and wait until the block is idle
+    c.notes.append(f"axi latency {d.latency}, ready {d.ready}%, "
+                   f"power control {'on' if d.pwr_en else 'off'}")
+    c.notes.append("cycles are reported against the model, not judged")
+    c.script += [
+        f"axi {d.latency} {d.ready} {seed}",
+        "mem mem.hex",
+        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
+        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
+    ]
+    for job in jobs:
+        if d.chance(0.3):
+            c.line(f"cycles {d.between(1, 400)}")
+        c.push(job)
+    budget = 4 * sum(r["total"] for r in c.layer_records) + 20000
+    c.line(f"wait_idle {budget}")
+    c.line(f"apb_rd {REG_IRQ_STATUS:03x} 1 f")
+    c.line(f"apb_rd {REG_STATUS:03x} 0 77")
+    c.line(f"apb_rd {REG_JOBS_DONE:03x} {c.jobs_done:x} ffffffff")
+    c.line(f"apb_wr {REG_IRQ_STATUS:03x} f")
+    c.line("dump dump.hex")
+    c.line("end")
+    return c
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate constrained-random job cases")
+    parser.add_argument("--out", required=True, help="folder for the cases")
+    parser.add_argument("--describe", action="store_true", help="print every layer drawn")
+    parser.add_argument("names", nargs="+", help="random_N names or seeds")
+    args = parser.parse_args()
+    for name in args.names:
+        match = NAME.match(name)
+        seed = int(match.group(1)) if match else int(name)
+        c = random_case(seed)
+        path = c.write(args.out)
+        total = sum(r["total"] for r in c.layer_records)
+        print(f"random_{seed}: {len(c.jobs)} jobs, {len(c.layer_records)} layers, "
+              f"{len(c.writes)} output words, predicted {total} cycles, {c.notes[0]} "
+              f"-> {os.path.relpath(path)}")
+        if args.describe:
+            for record in c.layer_records:
+                print(f"  {record['job']}.{record['layer']} {record['shape']}")
+
+
+if __name__ == "__main__":
+    main()
