@@ -14,7 +14,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 UNITS := tenc spad pe post opf dma cmd
 
-.PHONY: all ci lint lint-sim lint-asic elab test test-units test-top tb formal clean
+.PHONY: all ci lint lint-sim lint-asic elab test test-units test-top tb formal clean xcheck xcheck-job
 all: lint test elab
 
 ci:
@@ -67,6 +67,19 @@ test-top: tb
 	  --list dv/tests/lists/ci.txt
 
 test: test-units test-top
+
+# Four-state port check of the RTL under Icarus from X: reset and registers, then one job
+XCHECK_CASE ?= conv3x3_s1_pad1_int8
+XCHECK_DESC = $(shell awk '$$1 == "push" { print $$2; exit }' dv/tests/cases/$(XCHECK_CASE)/case.txt)
+
+xcheck:
+	@mkdir -p $(BUILD)/xcheck
+	iverilog -g2012 -I$(RTL_INC) -s tb_xcheck -o $(BUILD)/xcheck/sim -c rtl/sim.f dv/tb/tb_xcheck.v
+	cd $(BUILD)/xcheck && vvp -n sim | tee reset.log && grep -q "TEST PASSED" reset.log
+
+xcheck-job: xcheck
+	cd $(BUILD)/xcheck && vvp -n sim +image=$(CURDIR)/dv/tests/cases/$(XCHECK_CASE)/mem.hex \
+	  +desc=$(XCHECK_DESC) | tee job.log && grep -q "TEST PASSED" job.log
 
 # Proofs
 FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser

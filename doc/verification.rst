@@ -29,6 +29,7 @@ File               Contents
                    files
 ``wf_naive.py``    pixel-by-pixel reference used only by the self-test
 ``gen_cases.py``   case generator
+``gen_random.py``  constrained-random job generator
 ``check_case.py``  case checker
 ``gesture_net.py`` quantized gesture network run by onnxruntime
 ``selftest.py``    model self-test
@@ -260,7 +261,16 @@ Log             One line per
 =============== ===============================================================
 ``writes.log``  AXI write beat: cycle, byte address, data, BRESP of its burst
 ``reads.log``   AR handshake: cycle, byte address, ARLEN
+``power.log``   status record of a layer: cycle, descriptor address, and running
+                totals of gated PE-cycles, sleeping activation macro-cycles and
+                sleeping weight macro-cycles
 =============== ===============================================================
+
+Two plusargs change a run. ``+pwr_off`` clears CTRL.PWR_EN right after
+reset and in every CTRL write of the script, so the same case runs with clock
+gating and bank sleep defeated and must give the same result. ``+pwr_strict``
+makes a clock edge that a masked PE receives for a drain copy an error (see
+the power checks below).
 
 The checker passes a run only when every rule below holds.
 
@@ -277,6 +287,23 @@ The checker passes a run only when every rule below holds.
   descriptors, weights, input maps or words the block has written.
 
 DMA_WAIT and POST_WAIT are printed beside the model's values.
+
+The testbench itself fails a run on the checks below, besides the AXI and APB
+rules of its memory and host models and the bound checkers.
+
+* Each layer writes each word of its output map exactly once, and nothing
+  else but its status record. The write monitor (``wf_tb_wr_mon.sv``) notes
+  the descriptor address of every job push, decodes each descriptor it sees
+  fetched from the read data, and derives the stored map (ST_H, ST_W,
+  OUT_WPP, OUT_PITCH, OUT_PIX and OUT_ADDR) by the specification's formulas.
+  Every addressed write word is charged to the oldest open layer that owns it
+  and has not written it yet. A word that no open layer can take fails the
+  run, whether a layer already wrote it or no layer owns it. A layer closes
+  when its four status words are written, and it must have written its whole
+  map by then. Open layers are forgotten at reset and when software clears
+  IRQ_STATUS.ERROR or IRQ_STATUS.ABORT, because a failed or aborted layer
+  never writes its status record.
+* The power checks of ``wf_pwr_chk.sv`` described below.
 
 Case list
 ~~~~~~~~~
@@ -325,6 +352,103 @@ r8_store_bound_1x1           generated, stored 1x1 layer at Lmin (R8)
 toggle_zero50, toggle_dense  generated, the same map 50% zero and dense
 fc_limit_chunks              generated, 768 input chunks
 ============================ ==============================================
+
+Random jobs
+~~~~~~~~~~~
+
+Every case above is a directed layer configuration with random data.
+``gen_random.py`` draws whole jobs instead, from the limits of the
+specification, and writes them as cases named ``random_N`` for seed N. The
+runner calls it for any ``random_`` name that it cannot find, so the seeds in
+a list need no committed files.
+
+A seed draws one to four jobs of one to three layers and pushes them back to
+back, some after a pause. Each layer draws its type (convolution, depthwise
+or fully connected), ACT16, WGT16 and OUT16, kernel height and width from 1
+to 7, stride, each of the four paddings from 0 to 3, ReLU and pooling, input
+size and channels, and the fraction of zero operands. T is drawn among the
+even values whose input and output rows fit a slot, TG among the groups that
+fit a weight slot (now and then above NGROUPS), and the four slots are a
+random permutation with IN_DBL and OUT_DBL drawn. Pitches and OUT_PIX leave
+gaps at random, and maps and weights are placed at random 8-byte offsets so
+that bursts meet 4 KiB boundaries. A later layer of a job reads its
+predecessor's output from SoC memory half the time, and a layer keeps its
+output in the scratchpad for a CASIN successor about a third of the time.
+The seed also draws the memory latency (1 to 160 cycles), the ready
+percentage of every AXI channel (10% to 100%) and whether CTRL.PWR_EN stays
+set. A draw that fails the descriptor check, or whose steps exceed 5,000
+cycles per layer or 10,000 per job, is drawn again, which keeps a seed at
+about 5 to 60 seconds of simulation.
+
+Outputs, status records and registers are judged exactly like a directed
+case. TOTAL is printed beside the model's prediction and never fails a seed,
+because the memory settings of a seed are outside the conditions of the cycle
+model. ``dv/tests/lists/ci.txt`` runs a fixed set of seeds, and
+``dv/tests/lists/regression.txt`` runs seeds 1 to 200 and the committed
+cases again with ``+pwr_off``. A seed that fails stays in its list as a
+known issue. You can write and inspect a seed with:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_random.py --out $BUILD/cases --describe 17
+
+Power checks
+~~~~~~~~~~~~
+
+``dv/checkers/wf_pwr_chk.sv`` binds three checkers to the ports of the power
+units. The PE checker also takes the gated clock of every PE from the clock
+gate instances inside ``wf_pe_array``.
+
+==================== =============== =============================================
+Checker              Bound to        Rule
+==================== =============== =============================================
+``wf_pe_gate_chk``   ``wf_pe_array`` A PE is idle in a cycle without a step or
+                                     with its row or column masked. With PWR_EN
+                                     set, a PE idle for 5 cycles gets no edge of
+                                     its gated clock. An edge within 8 cycles of
+                                     a pass end is counted as a drain copy and
+                                     fails only with ``+pwr_strict``.
+``wf_tenc_hold_chk`` ``wf_tenc``     A lane with valid low keeps its sign and
+                                     exponent from the cycle before, and no lane
+                                     carries a term outside a step or in a masked
+                                     row or column.
+``wf_pwr_sleep_chk`` ``wf_pwr``      With the slot-use flags and PWR_EN steady,
+                                     the next cycle puts every 512-word macro to
+                                     sleep exactly when slots 0 to 2 are unused
+                                     and every 256-word macro exactly when slots
+                                     2 and 3 are unused. Weight macros sleep
+                                     while no layer is busy. Nothing sleeps with
+                                     PWR_EN clear. A slot flagged in use for 4
+                                     cycles while no open layer of the write
+                                     monitor names it fails the run.
+==================== =============== =============================================
+
+The slot to macro split follows from the bank layout, where slot s takes
+words 192 s to 192 s + 191 of a bank built from a 512-word and a 256-word
+macro. Because the block has CTRL.PWR_EN, gating and sleep are shown not to
+change results by running with PWR_EN clear and judging the run against the
+same model outputs. A quarter of the random seeds clear it, and the
+regression list runs committed cases again with ``+pwr_off``.
+
+The checkers also count gated PE-cycles and sleeping macro-cycles, and the
+write monitor writes the running totals to ``power.log`` whenever a layer's
+status record is addressed. ``make targets`` prints them per layer, as the
+cycles since the previous layer completed, so two layers in flight share a
+row.
+
+Four-state check
+~~~~~~~~~~~~~~~~
+
+The testbench is two-state, so ``make xcheck`` runs the RTL under Icarus
+Verilog from X with a plain Verilog testbench (``dv/tb/tb_xcheck.v``). It
+checks in every cycle that PREADY, the AXI valid and ready outputs and
+``irq`` are known, and low in reset, that every AXI payload is known while
+its valid is high and that PRDATA and PSLVERR are known at each APB
+completion. It then reads every register after reset. ``make xcheck-job``
+also runs one job (``conv3x3_s1_pad1_int8`` by default, ``XCHECK_CASE``)
+against a simple memory and waits for its interrupt. Icarus runs this design
+at about 4 cycles per second, so the job takes about 8 minutes and neither
+target is part of CI.
 
 Cover points
 ~~~~~~~~~~~~

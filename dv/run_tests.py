@@ -56,6 +56,11 @@ def run_case(args, name, plusargs, timeout):
     """Run the testbench and the checker on one case; return (passed, reason, seconds)."""
     start = time.time()
     case_dir = find_case(name, args.cases)
+    if case_dir is None and name.startswith("random_") and getattr(args, "generate", True):
+        generated = os.path.abspath(os.path.join(args.out, "gen"))
+        subprocess.run([sys.executable, RANDOM_GENERATOR, "--out", generated, name],
+                       stdout=subprocess.DEVNULL)
+        case_dir = find_case(name, [generated])
     if case_dir is None:
         return False, "case not found", 0.0
     label = os.path.basename(case_dir.rstrip("/"))
@@ -147,13 +152,13 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     # Generate the cases that are not committed
-    missing = sorted({name for name, _, _ in entries if find_case(name, args.cases) is None})
+    missing = sorted({name for name, _, _ in entries if find_case(name, args.cases) is None
+                      and not name.startswith("random_")})
     if missing and args.generate:
         generated = os.path.abspath(os.path.join(args.out, "gen"))
         print(f"generating {len(missing)} cases into {generated}", flush=True)
         for name in missing:
-            generator = RANDOM_GENERATOR if name.startswith("random_") else GENERATOR
-            result = subprocess.run([sys.executable, generator, "--out", generated, name])
+            result = subprocess.run([sys.executable, GENERATOR, "--out", generated, name])
             if result.returncode != 0:
                 print(f"case generator failed on {name} (exit {result.returncode})", flush=True)
         args.cases.insert(0, generated)

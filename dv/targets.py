@@ -306,6 +306,46 @@ def report(args, results, registers):
     return lines
 
 
+def power_figures(results):
+    """Tabulate gated PE-cycles and sleeping macro-cycles between layer completions.
+
+    The testbench monitor writes one power.log line with running totals when a layer's status
+    record is addressed, so each row covers the cycles since the previous layer completed.
+    """
+    lines = ["", "Power control per layer (PE-cycles gated of 64 per cycle, macro-cycles "
+             "asleep of 16 activation and 4 weight macros per cycle)"]
+    header = (f"{'case':30} {'layer':6} {'cycles':>8} {'gated PE':>10} {'share':>6} "
+              f"{'act sleep':>10} {'wgt sleep':>10}")
+    lines += [header, "-" * len(header)]
+    for result in results:
+        path = os.path.join(result["out_dir"], "power.log")
+        if not os.path.exists(path):
+            continue
+        labels = {}
+        if result["case_dir"]:
+            with open(os.path.join(result["case_dir"], "expect.json")) as handle:
+                for record in json.load(handle)["layers"]:
+                    labels.setdefault(int(record["desc"], 16), []).append(
+                        f"{record['job']}.{record['layer']}")
+        previous = [0, 0, 0, 0]
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) != 5:
+                    continue
+                cycle, gated, act, wgt = (int(fields[0]), int(fields[2]), int(fields[3]),
+                                          int(fields[4]))
+                desc = int(fields[1], 16)
+                label = labels[desc].pop(0) if labels.get(desc) else f"@{desc:x}"
+                cycles = cycle - previous[0]
+                share = (gated - previous[1]) / max(64 * cycles, 1)
+                lines.append(f"{result['label']:30} {label:6} {cycles:8} "
+                             f"{gated - previous[1]:10} {100 * share:5.1f}% "
+                             f"{act - previous[2]:10} {wgt - previous[3]:10}")
+                previous = [cycle, gated, act, wgt]
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description="Measure the customer targets at the top level")
     parser.add_argument("--write-vlt", metavar="FILE",
@@ -361,7 +401,7 @@ def main():
     # Report
     registers = {os.path.splitext(os.path.basename(f))[0]: set(find_registers(f)[0])
                  for f in PE_FILES}
-    lines = report(args, results, registers)
+    lines = report(args, results, registers) + power_figures(results)
     print()
     print("\n".join(lines))
     with open(os.path.join(args.out, "results.txt"), "w") as handle:

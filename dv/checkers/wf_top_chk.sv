@@ -30,15 +30,10 @@ module wf_top_chk (
 
   `include "wf_regs.vh"
 
-  localparam logic [7:0] DescriptorLen = 8'd3;
-  localparam int StatusWord = 4;
-  localparam int DescriptorWords = 8;
-
   int error_count = 0;
   string first_error = "";
   longint first_cycle = 0;
   longint cycle = 0;
-  bit write_once_enable = 1;
 
   // Count edges since rst_n rose; the block leaves reset on the second one
   int release_edges = 3;
@@ -67,7 +62,6 @@ module wf_top_chk (
   endfunction
 
   initial begin
-    if ($test$plusargs("allow_rewrite")) write_once_enable = 0;
     void'($value$plusargs("reset_release_edges=%d", release_edges));
   end
 
@@ -143,62 +137,6 @@ module wf_top_chk (
       if (apb_done && !pwrite && !pslverr && paddr == REG_IRQ_ENABLE &&
           prdata[IRQ_W-1:0] != enable_shadow)
         report($sformatf("IRQ_ENABLE read %h, written %h", prdata[IRQ_W-1:0], enable_shadow));
-    end
-  end
-
-  // Write-once bookkeeping. A word may be written again only after the block has read it,
-  // or, for a status record, after the block has fetched its descriptor again.
-  typedef struct {
-    logic [31:0] addr;
-    logic [7:0]  len;
-  } burst_t;
-
-  burst_t aw_q[$];
-  int w_beats = 0;
-  bit written[logic [28:0]];
-  longint rewrites = 0;
-
-  wire software_clear = apb_done && pwrite &&
-       ((paddr == REG_CTRL && pstrb[0] && pwdata[CTRL_ABORT_BIT]) ||
-        (paddr == REG_IRQ_STATUS && pstrb[0] &&
-         (pwdata[IRQ_ERROR_BIT] || pwdata[IRQ_ABORT_DONE_BIT])));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_q.delete();
-      w_beats = 0;
-      written.delete();
-    end else begin
-      // Forget old outputs after an abort or an error
-      if (software_clear) written.delete();
-
-      // Words read by the block may be written again
-      if (arvalid && arready) begin
-        for (int i = 0; i <= int'(arlen); i++) written.delete(araddr[31:3] + 29'(i));
-      end
-
-      // A descriptor fetch also frees the status record behind it
-      if (arvalid && arready && araddr[5:0] == 6'h00 && arlen == DescriptorLen) begin
-        for (int i = StatusWord; i < DescriptorWords; i++) written.delete(araddr[31:3] + 29'(i));
-      end
-
-      if (awvalid && awready) aw_q.push_back('{awaddr, awlen});
-      if (wvalid && wready) w_beats++;
-      if (aw_q.size() != 0 && w_beats > int'(aw_q[0].len)) begin
-        burst_t head;
-        head = aw_q.pop_front();
-        w_beats -= int'(head.len) + 1;
-
-        for (int i = 0; i <= int'(head.len); i++) begin
-          logic [28:0] word;
-          word = head.addr[31:3] + 29'(i);
-          if (written.exists(word) && write_once_enable) begin
-            rewrites++;
-            report($sformatf("word %08h written again without a read in between", {word, 3'b000}));
-          end
-          written[word] = 1;
-        end
-      end
     end
   end
 

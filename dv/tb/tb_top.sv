@@ -222,6 +222,14 @@ module tb_top;
       .clk    (clk),
       .rst_n  (rst_n),
       .cycle  (cycle),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pready (pready),
+      .pslverr(pslverr),
       .awaddr (awaddr),
       .awlen  (awlen),
       .awvalid(awvalid),
@@ -236,6 +244,11 @@ module tb_top;
       .arlen  (arlen),
       .arvalid(arvalid),
       .arready(arready),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready),
       .irq    (irq)
   );
 

@@ -24,6 +24,7 @@ module wf_tb_script (
   string first_failure = "";
   longint first_cycle = 0;
   bit finished = 0;
+  bit pwr_off = 0;
   logic [31:0] rng;
 
   string lines[$];
@@ -107,7 +108,7 @@ module wf_tb_script (
     longint earliest_cycle;
     if (finished) return;
     finished = 1;
-    model_errors = tb_top.u_mem.error_count + tb_top.u_apb.error_count;
+    model_errors = tb_top.u_mem.error_count + tb_top.u_apb.error_count + tb_top.u_mon.error_count;
     checker_errors = tb_top.u_dut.u_top_chk.error_count;
     if (reason != "") error(reason);
     earliest = first_failure;
@@ -116,6 +117,7 @@ module wf_tb_script (
              earliest_cycle);
     consider(tb_top.u_mem.first_error, tb_top.u_mem.first_cycle, earliest, earliest_cycle);
     consider(tb_top.u_apb.first_error, tb_top.u_apb.first_cycle, earliest, earliest_cycle);
+    consider(tb_top.u_mon.first_error, tb_top.u_mon.first_cycle, earliest, earliest_cycle);
     note($sformatf(
          "write bursts %0d, write beats %0d, read bursts %0d",
          tb_top.u_mon.write_bursts,
@@ -156,6 +158,7 @@ module wf_tb_script (
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            input logic expect_err);
     logic slverr;
+    if (pwr_off && addr == REG_CTRL) data[CTRL_PWR_EN_BIT] = 1'b0;
     tb_top.u_apb.write(addr, data, strb, slverr);
     if (slverr !== expect_err)
       error($sformatf("APB write %03h got PSLVERR %b, expected %b", addr, slverr, expect_err));
@@ -240,7 +243,7 @@ module wf_tb_script (
   // Give the argument count of a command, or -1 for an unknown one
   function automatic int arguments(input string command);
     case (command)
-      "clear_err", "allow_rewrite", "end": return 0;
+      "clear_err", "end": return 0;
       "mem", "wait_irq", "wait_idle", "cycles", "reset", "apb_rd_err", "dump": return 1;
       "apb_wr", "apb_wr_err", "push", "rd_err", "wr_err": return 2;
       "axi", "apb_rd", "apb_at_reset": return 3;
@@ -308,7 +311,6 @@ module wf_tb_script (
         dumped = tb_top.u_mem.dump({out_dir, "/", words[1]});
         note($sformatf("dumped %0d words to %s", dumped, words[1]));
       end
-      "allow_rewrite": tb_top.u_dut.u_top_chk.write_once_enable = 0;
       default: ;
     endcase
   endtask
@@ -342,9 +344,15 @@ module wf_tb_script (
     end
     $fclose(fd);
 
-    // Start from reset
+    // Start from reset, and with +pwr_off clear CTRL.PWR_EN in every CTRL write
+    pwr_off = $test$plusargs("pwr_off");
     repeat (StartResetCycles) @(posedge clk);
     release_reset();
+    if (pwr_off) begin
+      repeat (StartResetCycles) @(posedge clk);
+      apb_write(REG_CTRL, 32'h0, 4'hF, 0);
+      note("power control defeated: CTRL.PWR_EN cleared");
+    end
 
     // A reset stays asserted if the next line presents an APB read at its release
     foreach (lines[i]) begin
