@@ -3,8 +3,8 @@
 
 // PE clock gates against the row and column masks
 module wf_pe_gate_chk #(
-    parameter int ROWS   = 8,
-    parameter int COLS   = 8,
+    parameter int ROWS = 8,
+    parameter int COLS = 8,
     parameter int SETTLE = 5,
     parameter int DRAIN_LAG = 8
 ) (
@@ -111,18 +111,18 @@ module wf_tenc_hold_chk #(
     parameter int LANES = 16,
     parameter int EXP_W = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         cmd_clear,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cmd_clear,
     input logic [      COLS*LANES-1:0] tenc_col_valid,
     input logic [      COLS*LANES-1:0] tenc_col_sign,
     input logic [COLS*LANES*EXP_W-1:0] tenc_col_exp,
     input logic [      ROWS*LANES-1:0] tenc_row_valid,
     input logic [      ROWS*LANES-1:0] tenc_row_sign,
     input logic [ROWS*LANES*EXP_W-1:0] tenc_row_exp,
-    input logic                         tenc_cyc_valid,
-    input logic [             ROWS-1:0] tenc_row_mask,
-    input logic [             COLS-1:0] tenc_col_mask
+    input logic                        tenc_cyc_valid,
+    input logic [            ROWS-1:0] tenc_row_mask,
+    input logic [            COLS-1:0] tenc_col_mask
 );
 
   logic history;
@@ -143,25 +143,37 @@ module wf_tenc_hold_chk #(
   // Hold sign and exponent with valid low
   a_col_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   history |-> ((~tenc_col_valid & (tenc_col_sign ^ $past(tenc_col_sign))) == 0 &&
-                   (widen(~tenc_col_valid) & (tenc_col_exp ^ $past(tenc_col_exp))) == 0))
+                   history |-> ((~tenc_col_valid & (tenc_col_sign ^ $past(
+      tenc_col_sign
+  ))) == 0 && (widen(
+      ~tenc_col_valid
+  ) & (tenc_col_exp ^ $past(
+      tenc_col_exp
+  ))) == 0))
   else $error("column term bus of an idle lane changed");
 
   a_row_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   history |-> ((~tenc_row_valid & (tenc_row_sign ^ $past(tenc_row_sign))) == 0 &&
-                   (widen(~tenc_row_valid) & (tenc_row_exp ^ $past(tenc_row_exp))) == 0))
+                   history |-> ((~tenc_row_valid & (tenc_row_sign ^ $past(
+      tenc_row_sign
+  ))) == 0 && (widen(
+      ~tenc_row_valid
+  ) & (tenc_row_exp ^ $past(
+      tenc_row_exp
+  ))) == 0))
   else $error("row term bus of an idle lane changed");
 
   // No terms outside a step or in masked rows and columns
   a_col_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (tenc_col_valid & ~(tenc_cyc_valid ? spread(tenc_col_mask) : '0)) == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) (tenc_col_valid & ~(tenc_cyc_valid ? spread(
+      tenc_col_mask
+  ) : '0)) == 0)
   else $error("term on a masked column lane");
 
   a_row_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (tenc_row_valid & ~(tenc_cyc_valid ? spread(tenc_row_mask) : '0)) == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) (tenc_row_valid & ~(tenc_cyc_valid ? spread(
+      tenc_row_mask
+  ) : '0)) == 0)
   else $error("term on a masked row lane");
 
 endmodule
@@ -196,7 +208,7 @@ module wf_pwr_sleep_chk #(
     low_used  = |use_flags[2:0];
     high_used = |use_flags[3:2];
     for (int bank = 0; bank < ABANKS; bank++)
-      expected_sleep[2*bank+:2] = enable ? {!high_used, !low_used} : 2'b00;
+    expected_sleep[2*bank+:2] = enable ? {!high_used, !low_used} : 2'b00;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,16 +226,25 @@ module wf_pwr_sleep_chk #(
 
   // Follow the flags one cycle later once they have settled
   a_act_sleep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (history && $stable(cmd_act_slot_use) && $stable(regs_pwr_en)) |=>
-                   pwr_act_sleep == expected_sleep($past(cmd_act_slot_use), $past(regs_pwr_en)))
+  assert property (@(posedge clk) disable iff (!rst_n) (history && $stable(
+      cmd_act_slot_use
+  ) && $stable(
+      regs_pwr_en
+  )) |=> pwr_act_sleep == expected_sleep(
+      $past(cmd_act_slot_use), $past(regs_pwr_en)
+  ))
   else $error("activation macros asleep %b with slot use %b", pwr_act_sleep, cmd_act_slot_use);
 
   a_wgt_sleep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (history && $stable(cmd_busy) && $stable(regs_pwr_en)) |=>
-                   (!$past(regs_pwr_en) ? pwr_wgt_sleep == '0 :
-                    ($past(cmd_busy) || pwr_wgt_sleep == '1)))
+  assert property (@(posedge clk) disable iff (!rst_n) (history && $stable(
+      cmd_busy
+  ) && $stable(
+      regs_pwr_en
+  )) |=> (!$past(
+      regs_pwr_en
+  ) ? pwr_wgt_sleep == '0 : ($past(
+      cmd_busy
+  ) || pwr_wgt_sleep == '1)))
   else $error("weight macros asleep %b, busy %b", pwr_wgt_sleep, cmd_busy);
 
   // A slot kept in use must be named by a layer whose descriptor was fetched and whose
@@ -234,7 +255,9 @@ module wf_pwr_sleep_chk #(
       unnamed[slot] = (rst_n && cmd_act_slot_use[slot] && !open_slots[slot]) ?
           unnamed[slot] + 1 : 0;
       if (unnamed[slot] == SLACK)
-        $error("slot %0d kept in use, so its macros stay awake, with no open layer naming it", slot);
+        $error(
+            "slot %0d kept in use, so its macros stay awake, with no open layer naming it", slot
+        );
     end
   end
 
@@ -244,79 +267,79 @@ bind wf_pe_array wf_pe_gate_chk #(
     .ROWS(NPU_ROWS),
     .COLS(NPU_COLS)
 ) u_pe_gate_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cmd_clear     (cmd_clear),
-    .regs_pwr_en   (regs_pwr_en),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_clear(cmd_clear),
+    .regs_pwr_en(regs_pwr_en),
     .tenc_cyc_valid(tenc_cyc_valid),
-    .tenc_cyc_last (tenc_cyc_last),
-    .tenc_row_mask (tenc_row_mask),
-    .tenc_col_mask (tenc_col_mask),
-    .pe_gclk ({
-        g_row[7].g_col[7].u_clk_gate.gclk,
-        g_row[7].g_col[6].u_clk_gate.gclk,
-        g_row[7].g_col[5].u_clk_gate.gclk,
-        g_row[7].g_col[4].u_clk_gate.gclk,
-        g_row[7].g_col[3].u_clk_gate.gclk,
-        g_row[7].g_col[2].u_clk_gate.gclk,
-        g_row[7].g_col[1].u_clk_gate.gclk,
-        g_row[7].g_col[0].u_clk_gate.gclk,
-        g_row[6].g_col[7].u_clk_gate.gclk,
-        g_row[6].g_col[6].u_clk_gate.gclk,
-        g_row[6].g_col[5].u_clk_gate.gclk,
-        g_row[6].g_col[4].u_clk_gate.gclk,
-        g_row[6].g_col[3].u_clk_gate.gclk,
-        g_row[6].g_col[2].u_clk_gate.gclk,
-        g_row[6].g_col[1].u_clk_gate.gclk,
-        g_row[6].g_col[0].u_clk_gate.gclk,
-        g_row[5].g_col[7].u_clk_gate.gclk,
-        g_row[5].g_col[6].u_clk_gate.gclk,
-        g_row[5].g_col[5].u_clk_gate.gclk,
-        g_row[5].g_col[4].u_clk_gate.gclk,
-        g_row[5].g_col[3].u_clk_gate.gclk,
-        g_row[5].g_col[2].u_clk_gate.gclk,
-        g_row[5].g_col[1].u_clk_gate.gclk,
-        g_row[5].g_col[0].u_clk_gate.gclk,
-        g_row[4].g_col[7].u_clk_gate.gclk,
-        g_row[4].g_col[6].u_clk_gate.gclk,
-        g_row[4].g_col[5].u_clk_gate.gclk,
-        g_row[4].g_col[4].u_clk_gate.gclk,
-        g_row[4].g_col[3].u_clk_gate.gclk,
-        g_row[4].g_col[2].u_clk_gate.gclk,
-        g_row[4].g_col[1].u_clk_gate.gclk,
-        g_row[4].g_col[0].u_clk_gate.gclk,
-        g_row[3].g_col[7].u_clk_gate.gclk,
-        g_row[3].g_col[6].u_clk_gate.gclk,
-        g_row[3].g_col[5].u_clk_gate.gclk,
-        g_row[3].g_col[4].u_clk_gate.gclk,
-        g_row[3].g_col[3].u_clk_gate.gclk,
-        g_row[3].g_col[2].u_clk_gate.gclk,
-        g_row[3].g_col[1].u_clk_gate.gclk,
-        g_row[3].g_col[0].u_clk_gate.gclk,
-        g_row[2].g_col[7].u_clk_gate.gclk,
-        g_row[2].g_col[6].u_clk_gate.gclk,
-        g_row[2].g_col[5].u_clk_gate.gclk,
-        g_row[2].g_col[4].u_clk_gate.gclk,
-        g_row[2].g_col[3].u_clk_gate.gclk,
-        g_row[2].g_col[2].u_clk_gate.gclk,
-        g_row[2].g_col[1].u_clk_gate.gclk,
-        g_row[2].g_col[0].u_clk_gate.gclk,
-        g_row[1].g_col[7].u_clk_gate.gclk,
-        g_row[1].g_col[6].u_clk_gate.gclk,
-        g_row[1].g_col[5].u_clk_gate.gclk,
-        g_row[1].g_col[4].u_clk_gate.gclk,
-        g_row[1].g_col[3].u_clk_gate.gclk,
-        g_row[1].g_col[2].u_clk_gate.gclk,
-        g_row[1].g_col[1].u_clk_gate.gclk,
-        g_row[1].g_col[0].u_clk_gate.gclk,
-        g_row[0].g_col[7].u_clk_gate.gclk,
-        g_row[0].g_col[6].u_clk_gate.gclk,
-        g_row[0].g_col[5].u_clk_gate.gclk,
-        g_row[0].g_col[4].u_clk_gate.gclk,
-        g_row[0].g_col[3].u_clk_gate.gclk,
-        g_row[0].g_col[2].u_clk_gate.gclk,
-        g_row[0].g_col[1].u_clk_gate.gclk,
-        g_row[0].g_col[0].u_clk_gate.gclk
+    .tenc_cyc_last(tenc_cyc_last),
+    .tenc_row_mask(tenc_row_mask),
+    .tenc_col_mask(tenc_col_mask),
+    .pe_gclk({
+      g_row[7].g_col[7].u_clk_gate.gclk,
+      g_row[7].g_col[6].u_clk_gate.gclk,
+      g_row[7].g_col[5].u_clk_gate.gclk,
+      g_row[7].g_col[4].u_clk_gate.gclk,
+      g_row[7].g_col[3].u_clk_gate.gclk,
+      g_row[7].g_col[2].u_clk_gate.gclk,
+      g_row[7].g_col[1].u_clk_gate.gclk,
+      g_row[7].g_col[0].u_clk_gate.gclk,
+      g_row[6].g_col[7].u_clk_gate.gclk,
+      g_row[6].g_col[6].u_clk_gate.gclk,
+      g_row[6].g_col[5].u_clk_gate.gclk,
+      g_row[6].g_col[4].u_clk_gate.gclk,
+      g_row[6].g_col[3].u_clk_gate.gclk,
+      g_row[6].g_col[2].u_clk_gate.gclk,
+      g_row[6].g_col[1].u_clk_gate.gclk,
+      g_row[6].g_col[0].u_clk_gate.gclk,
+      g_row[5].g_col[7].u_clk_gate.gclk,
+      g_row[5].g_col[6].u_clk_gate.gclk,
+      g_row[5].g_col[5].u_clk_gate.gclk,
+      g_row[5].g_col[4].u_clk_gate.gclk,
+      g_row[5].g_col[3].u_clk_gate.gclk,
+      g_row[5].g_col[2].u_clk_gate.gclk,
+      g_row[5].g_col[1].u_clk_gate.gclk,
+      g_row[5].g_col[0].u_clk_gate.gclk,
+      g_row[4].g_col[7].u_clk_gate.gclk,
+      g_row[4].g_col[6].u_clk_gate.gclk,
+      g_row[4].g_col[5].u_clk_gate.gclk,
+      g_row[4].g_col[4].u_clk_gate.gclk,
+      g_row[4].g_col[3].u_clk_gate.gclk,
+      g_row[4].g_col[2].u_clk_gate.gclk,
+      g_row[4].g_col[1].u_clk_gate.gclk,
+      g_row[4].g_col[0].u_clk_gate.gclk,
+      g_row[3].g_col[7].u_clk_gate.gclk,
+      g_row[3].g_col[6].u_clk_gate.gclk,
+      g_row[3].g_col[5].u_clk_gate.gclk,
+      g_row[3].g_col[4].u_clk_gate.gclk,
+      g_row[3].g_col[3].u_clk_gate.gclk,
+      g_row[3].g_col[2].u_clk_gate.gclk,
+      g_row[3].g_col[1].u_clk_gate.gclk,
+      g_row[3].g_col[0].u_clk_gate.gclk,
+      g_row[2].g_col[7].u_clk_gate.gclk,
+      g_row[2].g_col[6].u_clk_gate.gclk,
+      g_row[2].g_col[5].u_clk_gate.gclk,
+      g_row[2].g_col[4].u_clk_gate.gclk,
+      g_row[2].g_col[3].u_clk_gate.gclk,
+      g_row[2].g_col[2].u_clk_gate.gclk,
+      g_row[2].g_col[1].u_clk_gate.gclk,
+      g_row[2].g_col[0].u_clk_gate.gclk,
+      g_row[1].g_col[7].u_clk_gate.gclk,
+      g_row[1].g_col[6].u_clk_gate.gclk,
+      g_row[1].g_col[5].u_clk_gate.gclk,
+      g_row[1].g_col[4].u_clk_gate.gclk,
+      g_row[1].g_col[3].u_clk_gate.gclk,
+      g_row[1].g_col[2].u_clk_gate.gclk,
+      g_row[1].g_col[1].u_clk_gate.gclk,
+      g_row[1].g_col[0].u_clk_gate.gclk,
+      g_row[0].g_col[7].u_clk_gate.gclk,
+      g_row[0].g_col[6].u_clk_gate.gclk,
+      g_row[0].g_col[5].u_clk_gate.gclk,
+      g_row[0].g_col[4].u_clk_gate.gclk,
+      g_row[0].g_col[3].u_clk_gate.gclk,
+      g_row[0].g_col[2].u_clk_gate.gclk,
+      g_row[0].g_col[1].u_clk_gate.gclk,
+      g_row[0].g_col[0].u_clk_gate.gclk
     })
 );
 

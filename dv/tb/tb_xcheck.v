@@ -133,7 +133,8 @@ module tb_xcheck;
       fail("X on the read address channel while ARVALID");
     if (awvalid === 1'b1 && ^{awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot} === 1'bx)
       fail("X on the write address channel while AWVALID");
-    if (wvalid === 1'b1 && ^{wdata, wstrb, wlast} === 1'bx) fail("X on the write data channel while WVALID");
+    if (wvalid === 1'b1 && ^{wdata, wstrb, wlast} === 1'bx)
+      fail("X on the write data channel while WVALID");
     if (psel && penable && pready === 1'b1 && ^{prdata, pslverr} === 1'bx)
       fail("X on PRDATA or PSLVERR at an APB completion");
     if (cycle == MAX_CYCLES) begin
@@ -151,7 +152,7 @@ module tb_xcheck;
   always @(posedge clk) begin
     if (!rd_busy) begin
       arready <= 1'b1;
-      rvalid <= 1'b0;
+      rvalid  <= 1'b0;
       if (arvalid && arready) begin
         rd_busy <= 1'b1;
         arready <= 1'b0;
@@ -202,11 +203,11 @@ module tb_xcheck;
     begin
       @(posedge clk);
       #1;
-      psel = 1'b1;
+      psel   = 1'b1;
       pwrite = write;
-      paddr = addr;
+      paddr  = addr;
       pwdata = data;
-      pstrb = 4'hF;
+      pstrb  = 4'hF;
       @(posedge clk);
       #1;
       penable = 1'b1;

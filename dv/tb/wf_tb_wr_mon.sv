@@ -285,8 +285,7 @@ module wf_tb_wr_mon (
         if (index < 0) continue;
       end
       seen = 1;
-      if (layer_written.exists(layers[i].serial) &&
-          layer_written[layers[i].serial].exists(index))
+      if (layer_written.exists(layers[i].serial) && layer_written[layers[i].serial].exists(index))
         continue;
       layer_written[layers[i].serial][index] = 1;
       if (index >= 0) begin
