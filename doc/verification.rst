@@ -384,9 +384,9 @@ Outputs, status records and registers are judged exactly like a directed
 case. TOTAL is printed beside the model's prediction and never fails a seed,
 because the memory settings of a seed are outside the conditions of the cycle
 model. ``dv/tests/lists/ci.txt`` runs a fixed set of seeds, and
-``dv/tests/lists/regression.txt`` runs seeds 1 to 200 and the committed
-cases again with ``+pwr_off``. A seed that fails stays in its list as a
-known issue. You can write and inspect a seed with:
+``dv/tests/lists/regression.txt`` runs seeds 1 to 200, ten committed cases
+again with ``+pwr_off``, and ``masks_r6`` with ``+pwr_strict``. A seed that
+fails stays in its list as a known issue. You can write and inspect a seed with:
 
 .. code-block:: sh
 
