@@ -27,6 +27,7 @@ MAX_STEPPING = 5000
 MAX_JOB_STEPPING = 10000
 MAX_CASE_STEPPING = 16000
 MAX_DRAWS = 400
+PUSH_CYCLES = 6
 
 
 class Draw:
@@ -292,6 +293,11 @@ def random_case(seed):
         stepping += sum(s.stepping for s in jobs[-1]["schedules"])
         if stepping > MAX_CASE_STEPPING:
             break
+
+    # Draw the pauses before the pushes and tell the cycle model when each job arrives
+    pauses = [d.between(1, 400) if d.chance(0.3) else 0 for _ in jobs]
+    for index, job in enumerate(jobs):
+        job["push_time"] = sum(pauses[1:index + 1]) + PUSH_CYCLES * index
     c.finish()
     assert c.err_info is None, f"seed {seed}: drawn job fails with {c.err_info:#x}"
 
@@ -305,9 +311,9 @@ def random_case(seed):
         f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
         f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
     ]
-    for job in jobs:
-        if d.chance(0.3):
-            c.line(f"cycles {d.between(1, 400)}")
+    for job, pause in zip(jobs, pauses):
+        if pause:
+            c.line(f"cycles {pause}")
         c.push(job)
     budget = 4 * sum(r["total"] for r in c.layer_records) + 20000
     c.line(f"wait_idle {budget}")
