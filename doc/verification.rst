@@ -450,6 +450,14 @@ against a simple memory and waits for its interrupt. Icarus runs this design
 at about 4 cycles per second, so the job takes about 8 minutes and neither
 target is part of CI.
 
+Both targets fail today. ``make xcheck`` finds PSLVERR unknown at the
+completion of the first APB access after reset, while every later access and
+every level output in and after reset is clean. ``make xcheck-job`` also
+finds WDATA unknown on every output word of the job, while the status record
+is clean. A probe of the internal buses, not kept, showed the operand sets
+and term buses free of X and the first X on the array's drain data at the
+first pass, so the unknown comes from PE state that reset does not set.
+
 Cover points
 ~~~~~~~~~~~~
 
