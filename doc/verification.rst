@@ -302,7 +302,9 @@ rules of its memory and host models and the bound checkers.
   when its four status words are written, and it must have written its whole
   map by then. Open layers are forgotten at reset and when software clears
   IRQ_STATUS.ERROR or IRQ_STATUS.ABORT, because a failed or aborted layer
-  never writes its status record.
+  never writes its status record. On a copy of the monitor, a word charged
+  twice fails ``conv3x3_s1_pad1_int8`` and a word left uncharged fails
+  ``chain3_fence``.
 * The power checks of ``wf_pwr_chk.sv`` described below.
 
 Case list
