@@ -14,7 +14,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 UNITS := tenc spad pe post opf dma cmd
 
-.PHONY: all ci lint lint-sim lint-asic elab test test-units test-top tb formal clean
+.PHONY: all ci lint lint-sim lint-asic elab test test-units test-top tb formal clean xcheck xcheck-job
 all: lint test elab
 
 ci:
@@ -68,6 +68,19 @@ test-top: tb
 
 test: test-units test-top
 
+# Four-state port check of the RTL under Icarus from X: reset and registers, then one job
+XCHECK_CASE ?= conv3x3_s1_pad1_int8
+XCHECK_DESC = $(shell awk '$$1 == "push" { print $$2; exit }' dv/tests/cases/$(XCHECK_CASE)/case.txt)
+
+xcheck:
+	@mkdir -p $(BUILD)/xcheck
+	iverilog -g2012 -I$(RTL_INC) -s tb_xcheck -o $(BUILD)/xcheck/sim -c rtl/sim.f dv/tb/tb_xcheck.v
+	cd $(BUILD)/xcheck && vvp -n sim | tee reset.log && grep -q "TEST PASSED" reset.log
+
+xcheck-job: xcheck
+	cd $(BUILD)/xcheck && vvp -n sim +image=$(CURDIR)/dv/tests/cases/$(XCHECK_CASE)/mem.hex \
+	  +desc=$(XCHECK_DESC) | tee job.log && grep -q "TEST PASSED" job.log
+
 # Proofs
 FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser
 
@@ -111,7 +124,7 @@ synth:
 	cd $(BUILD)/synth && TMPDIR=/tmp TERM=dumb $(SYNTH_ORFS) synth
 	@echo "synth: OpenSTA at the slow and fast corners"
 	cd $(BUILD)/synth && $(SYNTH_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(JOBS)"
+	  RUN_LOG_NAME_STEM=1_3_sta OPENROAD_CMD="$(STA) -exit -no_init -threads $(SYNTH_CORES)"
 
 # Lay out one unit with the stock ORFS flow and check its reports
 PNR_TOP ?= wf_pe

@@ -24,9 +24,9 @@ the repository:
    make synth BUILD=/path/to/build
 
 The flow writes its results, logs and reports below ``BUILD/synth``. Yosys
-takes about 30 minutes for the whole design on a shared 8-core machine, and
-the timing script about 20 minutes more, in up to 6 GB of memory. You can also synthesize a
-single unit by naming it as the top:
+and the database take about 31 minutes for the whole design on a loaded
+8-core machine, and the timing script about 20 minutes more, in up to 6 GB
+of memory. You can also synthesize a single unit by naming it as the top:
 
 .. code-block:: sh
 
@@ -160,11 +160,12 @@ Report                            Contents
 Layout
 ------
 
-The whole design is far too large to lay out here, so the layout is done
-unit by unit, and the unit that is laid out is the PE (``wf_pe``). It is the
-tile that makes up the array and is repeated 64 times, and at about 17,500
-cells it is routed in well under an hour with four cores. A smaller array
-chosen by a define was not used, because the command processor, the DMA, the
+The whole design, at 1.66 million cells, is far above what the flow can lay
+out in an hour, so the layout is done unit by unit, and the unit that is
+laid out is the PE (``wf_pe``). It is the tile that makes up the array and
+is repeated 64 times, and at 17,490 cells it is well below the 30,000 cells
+that the flow routes in about an hour on eight cores. A smaller array chosen
+by a define was not used, because the command processor, the DMA, the
 operand fetch and the post-processor do not shrink with the array and keep
 the block above 150,000 cells.
 
@@ -194,8 +195,8 @@ report or section. The layout passes when:
 
 The PE's IO budgets are those of every unit run. Its output
 ``pe_drain_next`` is the next value of the accumulators, combinational
-from the inputs ``arr_acc_s4`` and ``arr_last_s4``, so that path carries
-both budgets, 7.5 ns in all, and is the worst path of the layout.
+from the input ``arr_acc_s4``, so that path carries both budgets, 7.5 ns in
+all, and is the worst path of the layout.
 
 Gate-level simulation
 ---------------------
@@ -211,10 +212,16 @@ two checks.
    and the accumulator outputs must read zero.
 2. ``gate-top`` maps the netlist onto the cell functions of the Liberty file
    with Yosys, flattens it, and builds the top-level testbench in Verilator
-   with this netlist in place of ``rtl/wf_pe.v``. The checker bound into
+   with this netlist in place of ``rtl/wf_pe.v``. The PE is verilated once
+   as a hierarchical block, because Verilator otherwise elaborates all 64
+   gate-level copies and needs more than 10 GB. The checker bound into
    ``wf_pe`` is left out because the netlist has none of its signals. One
    top-level case (``GATE_CASE``, ``conv3x3_s1_pad1_int8`` by default) is
    then run and checked against the reference model.
+
+``GATE_NETLIST`` selects another netlist of the PE, for example the
+synthesized ``1_2_yosys.v`` of the same build. The Verilator build takes
+about 9 minutes and 3 GB.
 
 Results
 -------
@@ -257,7 +264,37 @@ and 33 buffers, 2.959 ns of slack).
 PE layout
 ~~~~~~~~~
 
-PNR_RESULTS
+The PE layout was run with ``make pnr`` with four cores on a shared
+machine. Synthesis gives 17,490 cells, 726 of them flops, in 208,605 um2,
+and the floorplan a die of 716 x 716 um. Placement, clock tree synthesis
+(12 hold buffers) and global routing completed. After global routing, with
+parasitics estimated from the global routes, the report of the flow shows:
+
+================================ ==========================================
+Figure                           Value
+================================ ==========================================
+worst setup slack, both corners  0.12 ns (``arr_acc_s4`` to
+                                 ``pe_drain_next``)
+worst hold slack, both corners   0.21 ns
+setup and hold violations        none
+antenna violations               none after one repair diode
+================================ ==========================================
+
+The machine was loaded far beyond its eight cores during the run, and
+global routing took 38 minutes, most of it in pin access. Detailed routing
+did not complete in the time available, so ``make pnr-check`` has no final
+report to read and the layout has not passed. You can resume the run in the
+same build folder, where ORFS starts again from the global route.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``GATE_NETLIST`` set to the synthesized netlist of the PE layout build
+(``1_2_yosys.v``), ``make gate`` passed. The reset test ended with
+``pe_clk_en`` low and no unknown output bit, and ``conv3x3_s1_pad1_int8``
+passed against the reference model. The same testbench also passed
+``conv_int16`` and ``dense_worst``. The routed netlist ``6_final.v`` has not
+been simulated, because the layout did not finish.
 
 Known violations
 ~~~~~~~~~~~~~~~~
