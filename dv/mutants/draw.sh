@@ -1,12 +1,32 @@
 #!/usr/bin/env bash
-# Draw mutant lines once and append them to the mutant table
+# Draw mutant lines and append them to the mutant table
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-count=${1:-30}
+want=${1:-30}
 seed=${2:-wilberforce}
-half=$((count / 2))
+
+# Count the live rows of each kind, whose old text is still in its file
+live_control=0
+live_data=0
+if [ -s "$table" ]; then
+  while IFS=$'\t' read -r id file line kind old new test; do
+    if python3 dv/mutants/apply.py "$file" "$line" "$old" > /dev/null; then
+      if [ "$kind" = control ]; then live_control=$((live_control + 1)); else live_data=$((live_data + 1)); fi
+    else
+      echo "mutant table: row $id has lost its line in $file"
+    fi
+  done < <(tail -n +2 "$table")
+fi
+need_control=$(((want + 1) / 2 - live_control))
+need_data=$((want / 2 - live_data))
+[ "$need_control" -gt 0 ] || need_control=0
+[ "$need_data" -gt 0 ] || need_data=0
+echo "mutant table: $live_control control and $live_data data rows live, drawing $need_control and $need_data"
+if [ $((need_control + need_data)) -eq 0 ]; then
+  exit 0
+fi
 
 # List candidate lines: logic statements of unit RTL with an applicable operator
 candidates=$(mktemp)
@@ -25,14 +45,18 @@ grep -vP "\t.*(${control})" "$candidates" > "$candidates.data" || true
 
 # Start the table with its header
 [ -s "$table" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next_id=$(($(wc -l < "$table")))
+last_id=$(tail -n +2 "$table" | cut -f1 | sort -n | tail -1)
+next_id=$((${last_id:-0} + 1))
 drawn=$(mktemp)
 rows=$(mktemp)
 for kind in control data; do
-  cut -f2,3 "$table" | sed 's/\t/:/' > "$drawn"
-  awk -F'\t' 'NR==FNR { seen[$0] = 1; next } !(($1 ":" $2) in seen)' "$drawn" \
+  need=need_$kind
+  # Leave out lines already in the table, matched by file and text
+  tail -n +2 "$table" | awk -F'\t' '{ print $2 "\t" $5 }' > "$drawn"
+  awk -F'\t' 'NR==FNR { seen[$0] = 1; next }
+    { text = $3; sub(/^[ \t]+/, "", text); if (!(($1 "\t" text) in seen)) print }' "$drawn" \
     "$candidates.$kind" \
-    | shuf -n "$half" --random-source=<(yes "$seed-$kind") \
+    | shuf -n "${!need}" --random-source=<(yes "$seed-$kind-$next_id") \
     | perl -F'\t' -lane '
         my ($file, $line, $text) = @F[0, 1, 2];
         my @ops = (["==", "!="], ["!=", "=="], ["&&", "||"], ["||", "&&"],

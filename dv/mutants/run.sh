@@ -10,6 +10,17 @@ jobs=${MUTANT_JOBS:-2}
 timeout=${MUTANT_TIMEOUT:-900}
 opt=${MUTANT_OPT:--O0}
 baseline=${MUTANT_BASELINE:-1}
+want_rows=${MUTANT_ROWS:-30}
+
+# Share one compiler cache between the copies. Every copy builds the same
+# unchanged modules, so a mutant recompiles only the files its line changes.
+if command -v ccache > /dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_BASEDIR=$build
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 # Copy the tree for one run. Mutant builds use $opt in place of the usual C++
 # optimization because compile time dominates and every run is short.
@@ -24,7 +35,7 @@ make_copy() {
 # Run one test in a copy and print its verdict
 run_test() {
   local dir=$1 test=$2 log=$1/test.log status
-  local make_jobs=$(( $(nproc) / jobs ))
+  local make_jobs=${JOBS:-$(($(nproc) / jobs))}
   [ "$make_jobs" -ge 1 ] || make_jobs=1
   case $test in
     unit-*)
@@ -52,35 +63,34 @@ run_test() {
 judge() {
   local status=$1 sim=$2 build_log=$3 run_log=$4
   if [ ! -x "$sim" ]; then
-    if [ "$status" -eq 124 ]; then echo timeout
-    elif grep -q "%Error\|error:" "$build_log" 2>/dev/null; then echo nobuild
-    else echo broken
+    if [ "$status" -eq 124 ]; then
+      echo timeout
+    elif grep -q "%Error\|error:" "$build_log" 2> /dev/null; then
+      echo nobuild
+    else
+      echo broken
     fi
-  elif [ "$status" -eq 124 ]; then echo timeout
-  elif grep -q "TEST FAILED\|%Error" "$run_log" 2>/dev/null; then echo killed
-  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$run_log" 2>/dev/null; then echo survived
-  else echo noverdict
+  elif [ "$status" -eq 124 ]; then
+    echo timeout
+  elif grep -q "TEST FAILED\|%Error" "$run_log" 2> /dev/null; then
+    echo killed
+  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$run_log" 2> /dev/null; then
+    echo survived
+  else
+    echo noverdict
   fi
 }
 
 # Apply one row to its own copy and run its test
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$build/m$id verdict start=$SECONDS
+  local dir=$build/m$id verdict found start=$SECONDS
   make_copy "$dir"
 
-  # Replace the line only when it still holds the old text
-  if ! python3 -c '
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-text = open(path).read().split("\n")
-if line > len(text) or text[line - 1].strip() != old.strip():
-    sys.exit(1)
-indent = text[line - 1][: len(text[line - 1]) - len(text[line - 1].lstrip())]
-text[line - 1] = indent + new
-open(path, "w").write("\n".join(text))
-' "$dir/$file" "$line" "$old" "$new"; then
+  # Find the old text, with the line number only as a hint
+  if ! found=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"); then
     verdict=gone
+    found=$line
   elif cmp -s "$root/$file" "$dir/$file"; then
     verdict=gone
   elif [ -f "$build/base/fail-$test" ]; then
@@ -92,11 +102,12 @@ open(path, "w").write("\n".join(text))
   # Mark proved or waived survivors
   if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/eqy/m$id.eqy" ]; then
     verdict=$(prove "$dir" "$id")
-  elif [ "$verdict" = survived ] && [ -f "$waivers" ] \
-       && cut -f1 "$waivers" | grep -qx "$id"; then
+  elif [ "$verdict" = survived ] && [ -f "$waivers" ] &&
+    cut -f1 "$waivers" | grep -qx "$id"; then
     verdict=survived-waived
   fi
-  printf 'm%s\t%s\t%s:%s\t%s\t%ss\n' "$id" "$verdict" "$file" "$line" "$test" $((SECONDS - start))
+  [ "$verdict" = gone ] && rm -rf "$dir"
+  printf 'm%s\t%s\t%s:%s\t%s\t%ss\n' "$id" "$verdict" "$file" "$found" "$test" $((SECONDS - start))
 }
 
 # Prove a survivor equivalent with eqy. The .eqy file reads the real RTL from
@@ -107,8 +118,8 @@ prove() {
   local key
 
   # Reuse an earlier pass of the same proof on the same sources
-  key=$(cat "$root/dv/mutants/eqy/m$id.eqy" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v \
-    | sha256sum | cut -c1-16)
+  key=$(cat "$root/dv/mutants/eqy/m$id.eqy" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v |
+    sha256sum | cut -c1-16)
   if [ -f "$proofs/m$id-$key" ]; then
     echo survived-equivalent
     return
@@ -117,9 +128,9 @@ prove() {
   mkdir -p "$work"
   ln -s "$root/rtl" "$work/gold"
   ln -s "$dir/rtl" "$work/gate"
-  if (cd "$work" && timeout "$timeout" eqy -j "$(( $(nproc) / jobs > 0 ? $(nproc) / jobs : 1 ))" \
-      -d run "$root/dv/mutants/eqy/m$id.eqy") > "$work/eqy.log" 2>&1 \
-     && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+  if (cd "$work" && timeout "$timeout" eqy -j "$(($(nproc) / jobs > 0 ? $(nproc) / jobs : 1))" \
+    -d run "$root/dv/mutants/eqy/m$id.eqy") > "$work/eqy.log" 2>&1 &&
+    grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
     touch "$proofs/m$id-$key"
     echo survived-equivalent
   else
@@ -156,29 +167,41 @@ start=$SECONDS
 mkdir -p "$build" "$proofs"
 rm -rf "$build/base"
 mkdir -p "$build/base"
-echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt, time-out ${timeout}s"
+echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt${OBJCACHE:+ with ccache}," \
+  "time-out ${timeout}s"
 
-# Check that every test passes on the real tree first
+# Check that every test passes on the real tree first. This also fills the
+# compiler cache with the unchanged modules.
 if [ "$baseline" = 1 ]; then
-  tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only) { print $7 }' \
-    | sort -u | xargs -P "$jobs" -I{} bash "$0" --base {}
+  tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only) { print $7 }' |
+    sort -u | xargs -P "$jobs" -I{} bash "$0" --base {}
 fi
 
 # Run the rows, several at a time
-tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only)' \
-  | while IFS=$'\t' read -r id file line kind old new test; do
-      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-    done \
-  | xargs -0 -n 6 -P "$jobs" bash "$0" --row | tee "$build/results.log"
+tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only)' |
+  while IFS=$'\t' read -r id file line kind old new test; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done |
+  xargs -0 -n 6 -P "$jobs" bash "$0" --row | sed -u 's/\tgone\t/\tline gone\t/' |
+  tee "$build/results.log"
 sort -V "$build/results.log" > "$build/results.tsv"
 
-# Count kills and accepted survivors as passes
+# Count kills and accepted survivors as passes, and lost lines apart
 rows=$(grep -c . "$build/results.tsv")
+gone=$(grep -c "	line gone	" "$build/results.tsv")
 killed=$(grep -c "	killed	" "$build/results.tsv")
 accepted=$(grep -c "	survived-equivalent	\|	survived-waived	" "$build/results.tsv")
-survived=$(grep -c "	survived	" "$build/results.tsv")
-other=$((rows - killed - accepted - survived))
-echo "mutants: $killed killed, $accepted equivalent or waived, $survived survived," \
-  "$other not judged, $((SECONDS - start))s"
-echo "$((killed + accepted)) passed, $((survived + other)) failed"
-[ "$rows" -gt 0 ] && [ $((survived + other)) -eq 0 ]
+survived=$(grep -c "	survived	\|	survived-unproved	" "$build/results.tsv")
+live=$((rows - gone))
+other=$((live - killed - accepted - survived))
+echo "mutants: $live live rows, $gone with their line gone, $killed killed," \
+  "$accepted equivalent or waived, $survived survived, $other not judged, $((SECONDS - start))s"
+
+# A table short of live rows fails as one check until draw.sh adds rows
+short=0
+if [ -z "$only" ] && [ "$live" -lt "$want_rows" ]; then
+  echo "mutants: only $live live rows of $want_rows, run dv/mutants/draw.sh to add rows"
+  short=1
+fi
+echo "$((killed + accepted)) passed, $((survived + other + short)) failed"
+[ "$live" -gt 0 ] && [ $((survived + other + short)) -eq 0 ]

@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+"""Mutant row lookup: find a row's old text in its file and apply or check it."""
+
+import argparse
+import sys
+
+
+def find_line(lines, old, hint):
+    """Return the index of the line whose text is exactly old, nearest the hint, or None."""
+    want = old.strip()
+    matches = [index for index, text in enumerate(lines) if text.strip() == want]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: (abs(index + 1 - hint), index))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("path", help="RTL file to search")
+    parser.add_argument("hint", type=int, help="line number of the row, used only as a hint")
+    parser.add_argument("old", help="old text of the line, without its indentation")
+    parser.add_argument("new", nargs="?", help="new text; without it only print the line found")
+    args = parser.parse_args()
+
+    # Exit 3 when the file or its old text is gone
+    try:
+        with open(args.path) as handle:
+            lines = handle.read().split("\n")
+    except FileNotFoundError:
+        return 3
+    index = find_line(lines, args.old, args.hint)
+    if index is None:
+        return 3
+    if args.new is None:
+        print(index + 1)
+        return 0
+
+    # Keep the indentation of the line found
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[index] = indent + args.new.strip()
+    with open(args.path, "w") as handle:
+        handle.write("\n".join(lines))
+    print(index + 1)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
