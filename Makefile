@@ -69,7 +69,7 @@ test-top: tb
 test: test-units test-top
 
 # Proofs
-FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser
+FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser wf_dma_rd wf_dma_wr wf_cmd_fence
 
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -115,7 +115,7 @@ synth:
 # Line, branch and cover point coverage over the CI list and the unit testbenches
 .PHONY: coverage coverage-tb
 COVERAGE := $(BUILD)/coverage
-COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000
 COVERAGE_MIN := 90
 
 coverage-tb:
@@ -129,7 +129,7 @@ coverage-unit-%:
 	@mkdir -p $(COVERAGE)/unit-$*
 	@echo "coverage: building unit $*"
 	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_$* -Mdir $(COVERAGE)/unit-$* \
-	  -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COVERAGE)/unit-$*/build.log 2>&1 \
+	  dv/coverage/coverage.vlt -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COVERAGE)/unit-$*/build.log 2>&1 \
 	  || (tail -30 $(COVERAGE)/unit-$*/build.log; exit 1)
 	@echo "coverage: running unit $*"
 	@rm -f $(COVERAGE)/unit-$*/coverage.dat

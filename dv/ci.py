@@ -11,20 +11,24 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("BUILD", os.path.join(ROOT, "build"))
 
-TOOLS = ["verilator", "slang", "yosys", "sby", "yices-smt2", "make"]
+TOOLS = ["verilator", "verilator_coverage", "slang", "yosys", "sby", "eqy", "yices-smt2", "ccache",
+         "make"]
+
+# Stop starting steps once the run nears the CI limit of two hours
+BUDGET = int(os.environ.get("CI_BUDGET", "6600"))
 MODULES = ["numpy", "onnx", "onnxruntime"]
 
 
-def run_step(name, cmd, timeout):
-    """Run one make target or script; return (passed, failed, seconds)."""
-    print(f"== {name}: {' '.join(cmd)}", flush=True)
+def run_step(name, cmd, timeout, env=None):
+    """Run one make target or script; return (passed, failed)."""
+    print(f"== {name}: {' '.join(cmd)} (time-out {timeout} s)", flush=True)
     log_path = os.path.join(BUILD, "ci", name.replace(" ", "_") + ".log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     start = time.time()
     try:
         with open(log_path, "w") as log:
             proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
+                                  timeout=timeout, env=env)
         status = proc.returncode
     except subprocess.TimeoutExpired:
         status = "timeout"
@@ -62,7 +66,8 @@ def main():
             print(f"missing Python module: {module}")
             failed += 1
 
-    # Run lint, elaboration, unit and top-level tests
+    # Run lint, elaboration, tests, coverage, proofs and mutants in turn
+    start = time.time()
     make = ["make", f"BUILD={BUILD}"]
     steps = [
         ("lint", make + ["lint"], 900),
@@ -71,11 +76,26 @@ def main():
         ("top tests", make + ["test-top"], 2400),
         ("model self-test", [sys.executable, "dv/model/selftest.py"], 900),
         ("formal", make + ["formal"], 1800),
+        ("coverage", make + ["coverage"], 3600),
+        ("mutants", make + ["mutants"], 3600),
     ]
+    units_passed = False
     for name, cmd, timeout in steps:
-        step_passed, step_failed = run_step(name, cmd, timeout)
+        left = int(BUDGET - (time.time() - start))
+        if left < 60:
+            print(f"== {name}: FAIL, not started because the run has used its {BUDGET} s")
+            failed += 1
+            continue
+        env = dict(os.environ)
+        if name == "mutants" and units_passed:
+            # The unit tests just passed on this tree, so skip the mutant baseline runs
+            env["MUTANT_BASELINE"] = "0"
+        step_passed, step_failed = run_step(name, cmd, min(timeout, left), env)
+        if name == "unit tests":
+            units_passed = step_failed == 0
         passed += step_passed
         failed += step_failed
+    print(f"ci: {time.time() - start:.0f} s in all")
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

@@ -9,44 +9,7 @@ import sys
 from collections import defaultdict
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-COVER_MODULE = "u_cover."
-
-
-def read_points(path):
-    """Yield (keys, count) for every point of a Verilator coverage file."""
-    with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
-                continue
-            body, count = line.rstrip("\n").rsplit("' ", 1)
-            keys = {}
-            for field in body[3:].split("\x01"):
-                if "\x02" in field:
-                    name, value = field.split("\x02", 1)
-                    keys[name] = value
-            yield keys, int(count)
-
-
-def read_exclusions(path):
-    """Return {file: [(first, last, reason)]} from lines of 'file first-last reason'."""
-    ranges = defaultdict(list)
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.split("#", 1)[0].strip()
-            if not text:
-                continue
-            words = text.split(None, 2)
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1]) if len(words) > 1 else None
-            if len(words) < 3 or not match:
-                sys.exit(f"{path}:{number}: expected 'file first-last reason'")
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-            ranges[words[0]].append((first, last, words[2]))
-    return ranges
-
-
-def excluded(ranges, name, line):
-    return any(first <= line <= last for first, last, _ in ranges.get(name, []))
+COVER_SCOPE = "u_cover."
 
 
 def last_line(path):
@@ -71,115 +34,141 @@ def run_passed(path):
     return False
 
 
+def read_exclusions(path):
+    """Return {file: [(first, last, reason)]} from lines of 'file first-last reason'."""
+    ranges = defaultdict(list)
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            words = text.split(None, 2)
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1]) if len(words) > 1 else None
+            if len(words) < 3 or not match:
+                sys.exit(f"{path}:{number}: expected 'file first-last reason'")
+            ranges[words[0]].append((int(match.group(1)), int(match.group(2) or match.group(1)),
+                                     words[2]))
+    return ranges
+
+
+def read_info(path):
+    """Return {file: {"line": {line: hits}, "branch": {(line, block, arm): hits}}} from lcov."""
+    files = {}
+    current = None
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if line.startswith("SF:"):
+                name = os.path.relpath(os.path.join(ROOT, line[3:]), ROOT)
+                current = files.setdefault(name, {"line": {}, "branch": {}})
+            elif line.startswith("DA:"):
+                at, hits = line[3:].split(",")[:2]
+                current["line"][int(at)] = int(hits)
+            elif line.startswith("BRDA:"):
+                at, block, arm, hits = line[5:].split(",")
+                current["branch"][(int(at), block, arm)] = 0 if hits == "-" else int(hits)
+            elif line == "end_of_record" or line.startswith(("TN:", "FN", "LF:", "LH:", "BRF:",
+                                                              "BRH:")):
+                continue
+            elif line:
+                sys.exit(f"coverage: {path}:{number}: unexpected line '{line}'")
+    return files
+
+
+def read_covers(path):
+    """Return {label: hits} for the cover points of the merged coverage file."""
+    covers = defaultdict(int)
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            body, count = line.rstrip("\n").rsplit("' ", 1)
+            keys = dict(field.split("\x02", 1) for field in body[3:].split("\x01") if "\x02" in field)
+            hier = keys.get("h", "")
+            if keys.get("page", "").startswith("v_user") and COVER_SCOPE in hier:
+                covers[hier.split(COVER_SCOPE, 1)[1]] += int(count)
+    return covers
+
+
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Merge coverage files and report RTL coverage")
+    parser = argparse.ArgumentParser(description="Report RTL coverage from verilator_coverage")
     parser.add_argument("files", nargs="+", help="coverage.dat files")
     parser.add_argument("--exclusions", required=True, help="excluded RTL line ranges")
     parser.add_argument("--min", type=float, required=True, help="lowest passing total in percent")
     parser.add_argument("--out", required=True, help="folder for the merged file and tables")
     args = parser.parse_args()
 
-    # Count hits of passing runs only. A failing run still lists its points, so code that only
-    # it reached is counted as missed rather than dropped.
-    files = []
-    failed = []
+    # Keep the hits of passing runs only
+    passing = []
     for path in args.files:
         if not os.path.isfile(path):
             print(f"coverage: no coverage file {path}")
         elif not run_passed(path):
-            print(f"coverage: hits of {path} left out, its run failed")
-            failed.append(path)
+            print(f"coverage: {path} left out, its run failed")
         else:
-            files.append(path)
-    print(f"coverage: {len(files)} passing runs of {len(args.files)}", flush=True)
-    if not files:
+            passing.append(path)
+    print(f"coverage: {len(passing)} passing runs of {len(args.files)}", flush=True)
+    if not passing:
         print("coverage: FAILED, no coverage data")
         return 1
-    os.makedirs(args.out, exist_ok=True)
 
-    # Merge and annotate with Verilator's own tool for reference
+    # Merge, annotate and summarize with verilator_coverage
+    os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + files, check=True,
+    info = os.path.join(args.out, "merged.info")
+    subprocess.run(["verilator_coverage", "--write", merged] + passing, check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write-info", info, merged], check=True, cwd=ROOT,
                    stdout=subprocess.DEVNULL)
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
-                    "--annotate-min", "1", merged], check=False, stdout=subprocess.DEVNULL,
-                   stderr=subprocess.DEVNULL, cwd=ROOT)
-    print(f"coverage: merged into {merged}", flush=True)
+                    "--annotate-min", "1", merged], check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
+    print(f"coverage: merged into {merged}, summary {info}", flush=True)
 
-    # Sum every point over runs; a point is one code location whatever the instance
+    # Add up line and branch points of the RTL with the exclusions applied
     ranges = read_exclusions(args.exclusions)
-    points = defaultdict(int)
-    covers = defaultdict(int)
-    for path in files + failed:
-        passed = path in files
-        for keys, count in read_points(path):
-            count = count if passed else 0
-            name = os.path.normpath(keys.get("f", ""))
-            page = keys.get("page", "")
-            if page.startswith("v_user"):
-                hier = keys.get("h", "")
-                if COVER_MODULE in hier:
-                    covers[hier.split(COVER_MODULE, 1)[1]] += count
-                continue
-            if not name.startswith("rtl/"):
-                continue
-            kind = "branch" if page.startswith("v_branch") else "line"
-            if not page.startswith(("v_line", "v_branch")):
-                continue
-            line = int(keys.get("l", "0"))
-            key = (name, kind, line, keys.get("n", ""), keys.get("o", ""))
-            points[key] += count
-
-    # Tally per file with the exclusions applied
-    table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
-    for (name, kind, line, _, _), count in points.items():
-        entry = table[name]
-        if excluded(ranges, name, line):
-            entry["excluded"] += 1
-            continue
-        entry[kind][1] += 1
-        if count > 0:
-            entry[kind][0] += 1
-    for name in ranges:
-        if name not in table:
-            print(f"coverage: exclusion names {name}, which has no coverage points")
-
-    # Print the table, least covered first
-    rows = []
     totals = {"line": [0, 0], "branch": [0, 0]}
-    for name, entry in table.items():
-        hit = entry["line"][0] + entry["branch"][0]
-        total = entry["line"][1] + entry["branch"][1]
-        rows.append((percent(hit, total), name, entry))
+    rows = []
+    for name, points in sorted(read_info(info).items()):
+        if not name.startswith("rtl/"):
+            continue
+        spans = ranges.get(name, [])
+        entry = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
+        for kind, table in points.items():
+            for key, hits in table.items():
+                at = key if kind == "line" else key[0]
+                if any(first <= at <= last for first, last, _ in spans):
+                    entry["excluded"] += 1
+                    continue
+                entry[kind][1] += 1
+                entry[kind][0] += hits > 0
         for kind in totals:
             totals[kind][0] += entry[kind][0]
             totals[kind][1] += entry[kind][1]
-    rows.sort()
+        rows.append((percent(entry["line"][0] + entry["branch"][0],
+                             entry["line"][1] + entry["branch"][1]), name, entry))
+    if not rows:
+        print("coverage: FAILED, the summary lists no RTL file")
+        return 1
 
-    lines = [f"{'file':28} {'line':>15} {'branch':>15} {'both':>7} {'excluded':>9}"]
-    for both, name, entry in rows:
-        line_hit, line_total = entry["line"]
-        branch_hit, branch_total = entry["branch"]
-        lines.append(f"{name:28} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):3.0f}% "
-                     f"{branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):3.0f}% "
-                     f"{both:6.1f}% {entry['excluded']:9}")
+    # Print the table, least covered first
+    lines = [f"{'file':28} {'line':>16} {'branch':>16} {'excluded':>9}"]
+    for _, name, entry in sorted(rows):
+        cells = [f"{entry[k][0]:5}/{entry[k][1]:<5} {percent(*entry[k]):4.0f}%" for k in totals]
+        lines.append(f"{name:28} {cells[0]} {cells[1]} {entry['excluded']:9}")
     line_pct = percent(*totals["line"])
     branch_pct = percent(*totals["branch"])
-    both_pct = percent(totals["line"][0] + totals["branch"][0],
-                       totals["line"][1] + totals["branch"][1])
-    lines.append(f"{'total':28} {totals['line'][0]:5}/{totals['line'][1]:<5} {line_pct:3.1f}% "
-                 f"{totals['branch'][0]:5}/{totals['branch'][1]:<5} {branch_pct:3.1f}% "
-                 f"{both_pct:6.1f}%")
+    lines.append(f"{'total':28} {totals['line'][0]:5}/{totals['line'][1]:<5} {line_pct:4.1f}% "
+                 f"{totals['branch'][0]:5}/{totals['branch'][1]:<5} {branch_pct:4.1f}%")
 
-    # List the cover points
+    # List the cover points, each hit or missed
+    covers = read_covers(merged)
     lines.append("")
-    lines.append(f"{'cover point':44} {'hits':>10}")
     for label in sorted(covers):
-        lines.append(f"{label:44} {covers[label]:10}  {'hit' if covers[label] else 'NOT HIT'}")
+        lines.append(f"{label:52} {covers[label]:10}  {'hit' if covers[label] else 'MISSED'}")
     hit_covers = sum(1 for count in covers.values() if count)
     lines.append(f"cover points hit: {hit_covers} of {len(covers)}")
 
@@ -188,13 +177,14 @@ def main():
     with open(os.path.join(args.out, "coverage.txt"), "w") as handle:
         handle.write(text + "\n")
 
-    # Judge line and branch coverage separately against the limit
+    # Judge line and branch coverage separately, and require the cover points
     print(f"coverage: line {line_pct:.1f}%, branch {branch_pct:.1f}%, limit {args.min:.0f}%")
-    if line_pct < args.min or branch_pct < args.min:
-        print("coverage: FAILED")
-        return 1
-    print("coverage: PASSED")
-    return 0
+    failed = line_pct < args.min or branch_pct < args.min
+    if not covers:
+        print("coverage: no cover points in the data, the top-level runs are missing")
+        failed = True
+    print("coverage: FAILED" if failed else "coverage: PASSED")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

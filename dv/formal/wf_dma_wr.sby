@@ -1,0 +1,24 @@
+[tasks]
+bmc
+
+[options]
+# Bounded: every trace of up to 18 cycles from reset
+bmc: mode bmc
+bmc: depth 18
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . wf_fifo.v wf_dma_wr_seq.v wf_dma_wr.v wf_dma_wr_props.sv wf_dma_wr_formal.sv --top wf_dma_wr_formal
+prep -top wf_dma_wr_formal
+async2sync
+
+[files]
+../../rtl/wf_fifo.v
+../../rtl/wf_dma_wr_seq.v
+../../rtl/wf_dma_wr.v
+../../rtl/include/wf_params.vh
+../../rtl/include/wf_ctx.vh
+wf_dma_wr_props.sv
+wf_dma_wr_formal.sv
