@@ -449,8 +449,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves the blocks whose faults simulation finds least easily:
-the slot tokens, the job queue and the term serializer, besides the generic
-FIFO. Each proof drives the unmodified RTL module from a harness in
+the slot tokens, the job queue, the term serializer, the burst bookkeeping of
+the two DMA engines and the store fence, besides the generic FIFO. Each proof drives the unmodified RTL module from a harness in
 ``dv/formal`` (``NAME.sby``, ``NAME_formal.sv`` and ``NAME_props.sv``). The
 harness holds the reference state and the strengthening invariants, and
 the properties module holds the rules. Properties are immediate assertions
@@ -482,9 +482,25 @@ Proof                    Module           Method         Properties
                                           20 cycles      exactly once within A x W
                                                          cycles, signs, valid low
                                                          afterwards
+``wf_dma_rd``            ``wf_dma_rd``    bounded,       every beat reaches the port of
+                                          16 cycles      its command exactly once, no
+                                                         beat refused, at most 8 bursts
+                                                         outstanding, load address
+                                                         after its fence
+``wf_dma_wr``            ``wf_dma_wr``    bounded,       every beat inside an addressed
+                                          18 cycles      burst with wlast on the last,
+                                                         every response matched, each
+                                                         command done once, at most 8
+                                                         bursts outstanding, a store
+                                                         counted after its responses
+``wf_cmd_fence``         ``wf_cmd_seq``   bounded,       a load that overlaps an earlier
+                                          34 cycles      store still without its
+                                                         responses carries a fence that
+                                                         waits for that store
 ======================== ================ ============== ===============================
 
-The four proofs take about 40 s of processor time.
+The first four proofs take about 40 s of processor time. The three bounded
+proofs of the DMA and the fence take about PROOF_CPU of processor time.
 
 Slot tokens
 ~~~~~~~~~~~
@@ -536,8 +552,56 @@ and the operands have at most ``A`` and ``W`` terms. Digits are limited to
 bits 0 to 5, ``A`` and ``W`` to 3 and the step length to 10 cycles, so 20
 cycles cover two back-to-back steps.
 
-Bound checkers
-~~~~~~~~~~~~~~
+DMA bursts
+~~~~~~~~~~
+
+The read harness offers small commands of every kind (descriptor, weights,
+activation rows, fully connected input) with at most 15 words, 3 rows and 3
+pixels of 3 words, and answers every address with its bursts in order after
+free delays. Each beat carries its own number and the kind of its command,
+so the proof can follow one beat, chosen freely, to the descriptor output or
+to the activation or weight write port of the scratchpad. It checks that the
+beat arrives there exactly once and at the port of its kind, that no port
+delivers a number that never arrived, and that the beat has arrived once the
+engine is idle with no command left. The harness also holds a count of
+completed stores and checks that no load address is raised before the count
+reaches the load's fence. Fences are kept within 16 stores of the count, as
+the sequencer keeps them.
+
+The write harness numbers its tile stores and places the number in the upper
+address bits, so every burst names its store. It answers each burst once its
+address and its last beat have arrived. The proof checks the burst and beat
+structure, that every response finds its burst, that each command reports
+done exactly once, and that ``dma_stores_done`` never counts a tile store
+while one of its bursts is still without its response.
+
+Both proofs run without flush and clear, so the error and abort paths, which
+drop beats on purpose, are not covered. They are bounded: 16 cycles reach
+descriptor and weight bursts to their ports and up to 4 outstanding read
+bursts, but not an activation command after its 10-cycle size multiply or
+the limit of 8 outstanding bursts, which the checkers below watch in every
+top-level case.
+
+Store fence
+~~~~~~~~~~~
+
+A load must not be issued while an earlier store whose byte range overlaps
+it still lacks its write response. The rule is split over three blocks, and
+each part is proved on its own block. The sequencer tags every load with a
+fence, a store number that the load must wait for (``wf_cmd_fence``). The
+read engine raises no load address before the completed store count reaches
+the fence, and the write engine counts a store only after the responses of
+all its bursts (both in the DMA proofs above). Store numbers agree between
+the blocks because both count tile stores in command order.
+
+The fence harness offers small layers (maps of up to 3 by 7 pixels with 1 to
+3 words, pitches of up to 15 and 31 words, any kind of layer and slot
+assignment) whose rows do not overlap, as the descriptor check requires. It
+computes the byte range of every store and load from the command fields
+alone, follows one store chosen freely, and checks every later load that
+overlaps it. 34 cycles reach the first load after a store, both within a
+layer and in the next layer, but not the store table overflow after 8
+stores, which the checker covers in simulation only.
 
 The same rules run in simulation as concurrent assertions in bound
 checkers, which ``dv/checkers/checkers.f`` includes in the top-level build.
@@ -560,7 +624,22 @@ Checker                    Bound to         Assertions
                                             no term twice in a step (column) or
                                             a period (row), hold with valid low,
                                             stop, clear
+``wf_dma_rd_chk.sv``       ``wf_dma_rd``    at most 8 bursts outstanding, no beat
+                                            refused, load address after its
+                                            fence, words delivered equal beats
+                                            received once the engine is quiet
+``wf_dma_wr_chk.sv``       ``wf_dma_wr``    at most 8 bursts outstanding, beats
+                                            and wlast against a mirror of the
+                                            addresses, every response matched,
+                                            each command done once, store count
+                                            behind the completed tile stores
+``wf_cmd_fence_chk.sv``    ``wf_cmd_seq``   every load passes only overlapping
+                                            stores that are complete, against
+                                            the last 32 tile stores
 ========================== ================ ====================================
+
+The DMA checkers compare counts after the last clear and stop comparing
+delivered words with received beats once a flush has dropped beats.
 
 Fault checks
 ~~~~~~~~~~~~
@@ -588,9 +667,13 @@ Coverage
 Code coverage is measured with Verilator line and branch points on the RTL.
 The points are collected over every case of the CI list on the top-level
 testbench and over the unit testbenches, each built with ``--coverage-line``
-and ``--coverage-user``. Run it from the repository root without ``-j``,
-because under a parallel make every Verilator compile shares the job slots of
-make instead of running its own 8 jobs.
+and ``--coverage-user``. Only ``rtl/`` is instrumented: the control file
+``dv/coverage/coverage.vlt`` switches coverage off in the testbenches and in
+the bound checkers, whose counters made the generated C++ too large to
+compile, and the build splits large C++ functions
+(``--output-split-cfuncs``) for the same reason. Run it from the repository
+root without ``-j``, because under a parallel make every Verilator compile
+shares the job slots of make instead of running its own jobs.
 
 .. code-block:: sh
 
@@ -598,56 +681,64 @@ make instead of running its own 8 jobs.
 
 Every case runs through ``dv/coverage/sim_cov.sh``, which points the
 coverage file of the run into its own output folder. ``dv/coverage/report.py``
-then merges the files and prints line and branch coverage for each RTL file
-and in total. A point is one code location, and it is hit when any instance
-hit it in a passing run. A failing run keeps its points but adds no hits.
-Testbench and checker files are not counted, and the points on the lines
-listed in ``dv/coverage/exclusions.txt`` are left out, each for the reason
-given there. The target fails when line or branch coverage is below 90%.
-The merged file, an annotated copy of the sources and the table are written
-to ``$BUILD/coverage/report``.
+leaves out the files of failing runs and has ``verilator_coverage`` merge
+the rest, write the annotated sources and write the summary in lcov form
+(``merged.info``). The script then adds up the summary per RTL file: a line
+point is one ``DA`` record and a branch point one ``BRDA`` record, hit when
+its count is above zero. Points on the lines listed in
+``dv/coverage/exclusions.txt`` are left out, each for the reason given there.
+The target fails when line or branch coverage is below 90%, when a line of
+the summary cannot be read, or when no top-level run passed. The merged
+file, the summary, the annotated sources and the table are written to
+``$BUILD/coverage/report``.
 
 The cover points of the test plan are ``cover property`` statements in
 ``dv/checkers/wf_cover.sv``, which is bound to ``wf_npu_top``. The report
-lists the hit count of each. A cover point can be hit only on the top-level
-testbench.
+lists the hit count of each as hit or missed. A cover point can be hit only
+on the top-level testbench.
 
 Results
 ~~~~~~~
 
-The first run of the target did not finish. The top-level testbench was still
-compiling when the figures below were taken, so they come from the unit
-testbenches alone and include no cover points.
-
-=================== ======== ======== ============================================
-Scope               Line     Branch   Note
-=================== ======== ======== ============================================
-Unit testbenches    88.1%    86.8%    505 line and 836 branch points, 3 excluded
-=================== ======== ======== ============================================
-
-The missed points lie almost all in the post-processor files. The post
-unit testbench passes in its plain build but runs into its watchdog in the
-coverage build, so its hits are left out.
+COVERAGE_RESULTS
 
 Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults drawn
-once by ``dv/mutants/draw.sh`` with ``shuf``, half in control logic and half
-in the datapath. Each row gives the file, line, old and new text and the
-unit test that must catch the fault. The table is committed before any run.
-A row leaves it only when its mutant does not build or its line is gone, and
-later draws only add rows.
+by ``dv/mutants/draw.sh`` with ``shuf``, half in control logic and half in
+the datapath. Each row gives the file, a line number, the old and new text
+of the line and the unit test that must catch the fault. The table is
+committed before any run. A row leaves it only when its mutant does not
+build or its line is gone, and later draws only add rows.
 
-You run the table with ``make mutants BUILD=<dir> MUTANT_JOBS=<n>``. For each
-row ``dv/mutants/run.sh`` copies ``rtl``, ``dv`` and the ``Makefile`` to
-``<dir>/mutants/m<id>``, applies the fault to the copy and runs the row's
-test there (``make unit-NAME``, or a top-level case for a ``top:`` row). The
-repository tree is never changed. Before the rows, every named test is run
-once on an unchanged copy, and a test that fails there leaves its rows
-unjudged (``nobase``). Set ``MUTANT_BASELINE=0`` to skip this when ``make
-test`` has already passed. Mutant builds compile the Verilator C++ with
-``-O0`` (``MUTANT_OPT``) because compile time dominates every row.
+The runner finds a row by its old text, which must match a whole line of the
+file exactly apart from indentation. The line number is only a hint that
+picks the nearest of several equal lines, so a row survives edits elsewhere
+in its file. A row whose old text is no longer in its file is reported as
+``line gone`` and is not counted. When rows are lost this way, run the draw
+script again. It counts the live rows of each kind and appends new rows, with
+new numbers and a seed that depends on the next number, until 30 rows are
+live and half of them are in control logic. It never changes or removes a
+row, and it skips lines whose text is already in the table.
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh            # add rows until 30 are live
+   make mutants BUILD=<dir> MUTANT_JOBS=2
+
+For each row ``dv/mutants/run.sh`` copies ``rtl``, ``dv`` and the
+``Makefile`` to ``<dir>/mutants/m<id>``, applies the fault to the copy with
+``dv/mutants/apply.py`` and builds and runs the row's test there once (``make
+unit-NAME``, or a top-level case for a ``top:`` row). The repository tree is
+never changed. Before the rows, every named test is run once on an unchanged
+copy, and a test that fails there leaves its rows unjudged (``nobase``). Set
+``MUTANT_BASELINE=0`` to skip this when the unit tests have just passed on
+the same tree, as CI does. Mutant builds compile the Verilator C++ with
+``-O0`` (``MUTANT_OPT``) because compile time dominates every row. Where
+``ccache`` is installed, every copy shares one compiler cache in
+``<dir>/mutants/ccache``, so a mutant recompiles only the generated files
+that its line changes. The target fails when fewer than 30 rows are live.
 
 A row is judged from the logs of its test.
 
@@ -663,7 +754,7 @@ waived        a survivor listed in ``dv/mutants/eqy/waivers.tsv``
 nobuild       Verilator or the C++ compiler reports an error
 timeout       the build and run exceed ``MUTANT_TIMEOUT`` (900 s)
 noverdict     the simulation ends without a verdict, for example a crash
-gone          the old text is no longer on the line
+line gone     the old text is no longer in the file
 ============= ============================================================
 
 A build error, a time-out and a run without a verdict are never counted as
@@ -680,7 +771,9 @@ mutant 26 (``wf_opf_wgt``) fails as it should.
 Results
 ~~~~~~~
 
-The table has 29 rows. Row 5 was removed because its mutant does not build.
+The table has 30 rows. Row 5 was removed because its mutant does not build,
+and row 31 was added by the draw script to bring the table back to 30 live
+rows.
 
 === ===================== ===================================================
 ID  Line                  Reason for removal
@@ -732,6 +825,7 @@ ID  Unit             Kind    Verdict      Catching test or reason
                                           (new)
 29  wf_tenc_ser      data    killed       tb_tenc, checker ``a_once``
 30  wf_tenc          data    survived     open, see below
+31  wf_cmd_stat      control survived     open, see below
 === ================ ======= ============ ==========================================
 
 The two new tb_cmd cases pass on the real RTL and fail on their mutants. The
@@ -752,31 +846,60 @@ ignores. It looks equivalent, but neither ``eqy`` nor a direct Yosys
 ``equiv_simple`` run finished on ``wf_tenc`` within 15 minutes, and both
 waivers are already used (rows 1 and 21), so the row stays open.
 
-CI cost
-~~~~~~~
+Mutant 31 resets the completed store count of the command processor to 255
+instead of 0, so after reset it trails the write engine's count by one until
+the next clear. A load without an overlapping store then carries a fence one
+below the count, which the read engine finds met at once, exactly as before.
+The difference shows only after the store table has dropped a store: when
+that store has just completed, the mutant still treats it as pending and
+makes the load wait for every earlier store, which costs cycles but breaks no
+rule. ``tb_cmd`` accepts any fence that is already met and any wait for every
+store after a drop, so it cannot see this. The row needs a ``tb_cmd`` check
+that a load after a drop does not wait once the dropped store has completed,
+and stays open until that check exists.
 
-The cost was measured with ``taskset -c 0,1 make mutants MUTANT_JOBS=2`` on
-two cores, with ``-O0`` builds, the baseline on and no stored proofs. That
-run had not finished when this section was written, so the total below is
-partly projected from the measured parts.
+Cost
+~~~~
 
-============================= ==========================================
-Part                          Wall time on two cores
-============================= ==========================================
-Baseline of the six tests     301 s (measured)
-First 16 rows                 848 s (measured), 99 s per row on one core
-All 29 rows                   about 24 min (projected)
-Proofs 17, 19 and 24          about 10 min (projected from 8 to 9 min
-                              each for 17 and 19 on one core)
-Whole target                  about 40 min (projected)
-============================= ==========================================
+MUTANT_COST
 
-The target alone therefore does not fit the 30 minute CI budget, and the
-other stages would still have to run. Compiling with ``-O0`` instead of
-``-O1`` cut the ``tb_cmd`` build from 139 s to 45 s on two cores, which is
-the largest saving found. With ``MUTANT_BASELINE=0`` (after ``make test``)
-and proofs kept in ``MUTANT_PROOFS`` between runs, the projection falls to
-about 24 minutes. ``ccache`` is not installed on the build machine, so
-Verilator's ``OBJCACHE`` was not tried. It would let every row reuse the
-object files of the unchanged modules. For now you should run the target
-in a nightly job rather than on every push.
+Continuous integration
+----------------------
+
+``make ci`` runs ``dv/ci.py``, which checks that every tool and Python
+module it needs is present and then runs the steps below in turn. Each step
+prints a line when it starts and one with its verdict, time and counts when
+it ends, and its full output goes to ``$BUILD/ci/STEP.log``. The run ends
+with the line ``N passed, N failed``. A step that prints its own closing
+line adds its counts, and any other step counts as one check. A missing tool
+or module, a step that exits with an error or counts no check, a step that
+crashes or ends undecided and a step that hits its time-out are all counted
+as failed, and so is a step that would start after the run has used 6,600 s
+(``CI_BUDGET``), so the run always ends inside the two hours that CI allows.
+
+=============== ==================== ======== ====================================
+Step            Command              Time-out Counts
+=============== ==================== ======== ====================================
+lint            ``make lint``        900 s    one check
+elab            ``make elab``        900 s    one check
+unit tests      ``make test-units``  1,800 s  one per unit testbench
+top tests       ``make test-top``    2,400 s  the runner's own counts
+model self-test ``selftest.py``      900 s    the self-test's own counts
+formal          ``make formal``      1,800 s  one per proof
+coverage        ``make coverage``    3,600 s  one check
+mutants         ``make mutants``     3,600 s  one per live row, and one more when
+                                              fewer than 30 rows are live
+=============== ==================== ======== ====================================
+
+When the unit tests pass, the mutant step runs with ``MUTANT_BASELINE=0``,
+because its baseline would only repeat them.
+
+``.ci/run`` is the entry point that CI calls in a fresh clone. It installs
+``make``, ``python3``, ``python3-pip`` and ``ccache`` from Debian and NumPy,
+onnx and onnxruntime from PyPI, keeps scratch files in ``/tmp`` so that it
+runs with an empty home folder, and calls ``make ci`` with a build folder
+outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
+solvers are taken from the build machine, because Debian carries older
+versions of them.
+
+CI_COST

@@ -38,7 +38,8 @@ def run_step(name, cmd, timeout, env=None):
     tally = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", text, re.M)
     if tally:
         passed, failed = (int(v) for v in tally[-1])
-        if status != 0 and failed == 0:
+        # A step that ran nothing or failed without a count is one failure
+        if (status != 0 or passed == 0) and failed == 0:
             failed = 1
     else:
         passed, failed = (1, 0) if status == 0 else (0, 1)

@@ -52,7 +52,7 @@ def read_exclusions(path):
 
 
 def read_info(path):
-    """Return {file: {"line": {line: hits}, "branch": {(line, block, arm): hits}}} from lcov."""
+    """Return {file: {"line": [(line, hits)], "branch": [(line, hits)]}} from lcov records."""
     files = {}
     current = None
     with open(path) as handle:
@@ -60,13 +60,13 @@ def read_info(path):
             line = raw.strip()
             if line.startswith("SF:"):
                 name = os.path.relpath(os.path.join(ROOT, line[3:]), ROOT)
-                current = files.setdefault(name, {"line": {}, "branch": {}})
+                current = files.setdefault(name, {"line": [], "branch": []})
             elif line.startswith("DA:"):
                 at, hits = line[3:].split(",")[:2]
-                current["line"][int(at)] = int(hits)
+                current["line"].append((int(at), int(hits)))
             elif line.startswith("BRDA:"):
-                at, block, arm, hits = line[5:].split(",")
-                current["branch"][(int(at), block, arm)] = 0 if hits == "-" else int(hits)
+                at, _, _, hits = line[5:].split(",")
+                current["branch"].append((int(at), 0 if hits == "-" else int(hits)))
             elif line == "end_of_record" or line.startswith(("TN:", "FN", "LF:", "LH:", "BRF:",
                                                               "BRH:")):
                 continue
@@ -138,8 +138,7 @@ def main():
         spans = ranges.get(name, [])
         entry = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
         for kind, table in points.items():
-            for key, hits in table.items():
-                at = key if kind == "line" else key[0]
+            for at, hits in table:
                 if any(first <= at <= last for first, last, _ in spans):
                     entry["excluded"] += 1
                     continue

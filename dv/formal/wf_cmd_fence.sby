@@ -2,9 +2,10 @@
 bmc
 
 [options]
-# Bounded: every trace of up to 34 cycles from reset
+# Bounded: every trace of up to 34 cycles from reset, stopped as a failure after 20 minutes
 bmc: mode bmc
 bmc: depth 34
+timeout 1200
 
 [engines]
 smtbmc yices

@@ -3,7 +3,31 @@
 module wf_cmd_fence_formal (
     clk,
     in_try,
-    in_ctx,
+    in_op,
+    in_flags,
+    in_kh,
+    in_pad_t,
+    in_in_w,
+    in_in_h,
+    in_out_h,
+    in_st_w,
+    in_in_wpp,
+    in_out_wpp,
+    in_ng,
+    in_rw,
+    in_group_words,
+    in_ngroups,
+    in_tile_rows,
+    in_tile_groups,
+    in_slots,
+    in_dbl,
+    in_in_addr,
+    in_wgt_addr,
+    in_out_addr,
+    in_in_pitch,
+    in_out_pitch,
+    in_out_pix,
+    in_tag,
     entry_free,
     entry_settled,
     rd_ready,
@@ -20,7 +44,31 @@ module wf_cmd_fence_formal (
 
   input wire clk;
   input wire in_try;
-  input wire [LCTX_W-1:0] in_ctx;
+  input wire [1:0] in_op;
+  input wire [8:0] in_flags;
+  input wire [1:0] in_kh;
+  input wire in_pad_t;
+  input wire [1:0] in_in_w;
+  input wire [2:0] in_in_h;
+  input wire [2:0] in_out_h;
+  input wire [1:0] in_st_w;
+  input wire [1:0] in_in_wpp;
+  input wire [1:0] in_out_wpp;
+  input wire [3:0] in_ng;
+  input wire [7:0] in_rw;
+  input wire [2:0] in_group_words;
+  input wire [1:0] in_ngroups;
+  input wire [1:0] in_tile_rows;
+  input wire [1:0] in_tile_groups;
+  input wire [7:0] in_slots;
+  input wire [1:0] in_dbl;
+  input wire [8:0] in_in_addr;
+  input wire [8:0] in_wgt_addr;
+  input wire [8:0] in_out_addr;
+  input wire [3:0] in_in_pitch;
+  input wire [4:0] in_out_pitch;
+  input wire [2:0] in_out_pix;
+  input wire [3:0] in_tag;
   input wire [1:0] entry_free;
   input wire [1:0] entry_settled;
   input wire rd_ready;
@@ -35,46 +83,66 @@ module wf_cmd_fence_formal (
   always @(posedge clk) formal_init <= 1'b0;
   wire rst_n = !formal_init;
 
-  // Offer small layers that pass the descriptor check, with rows that do not overlap
-  wire [9:0] ctx_in_w = in_ctx[LCTX_IN_W_LSB+:LCTX_IN_W_W];
-  wire [9:0] ctx_in_h = in_ctx[LCTX_IN_H_LSB+:LCTX_IN_H_W];
-  wire [9:0] ctx_out_h = in_ctx[LCTX_OUT_H_LSB+:LCTX_OUT_H_W];
-  wire [9:0] ctx_st_w = in_ctx[LCTX_ST_W_LSB+:LCTX_ST_W_W];
-  wire [10:0] ctx_in_wpp = in_ctx[LCTX_IN_WPP_LSB+:LCTX_IN_WPP_W];
-  wire [10:0] ctx_out_wpp = in_ctx[LCTX_OUT_WPP_LSB+:LCTX_OUT_WPP_W];
-  wire [31:0] ctx_in_addr = in_ctx[LCTX_IN_ADDR_LSB+:LCTX_IN_ADDR_W];
-  wire [31:0] ctx_out_addr = in_ctx[LCTX_OUT_ADDR_LSB+:LCTX_OUT_ADDR_W];
-  wire [11:0] ctx_in_pitch = in_ctx[LCTX_IN_PITCH_LSB+:LCTX_IN_PITCH_W];
-  wire [11:0] ctx_out_pitch = in_ctx[LCTX_OUT_PITCH_LSB+:LCTX_OUT_PITCH_W];
-  wire [7:0] ctx_out_pix = in_ctx[LCTX_OUT_PIX_LSB+:LCTX_OUT_PIX_W];
-  wire [13:0] ctx_group_words = in_ctx[LCTX_GROUP_WORDS_LSB+:LCTX_GROUP_WORDS_W];
-  wire [10:0] ctx_ngroups = in_ctx[LCTX_NGROUPS_LSB+:LCTX_NGROUPS_W];
-  wire [7:0] ctx_tile_rows = in_ctx[LCTX_TILE_ROWS_LSB+:LCTX_TILE_ROWS_W];
-  wire [7:0] ctx_tile_groups = in_ctx[LCTX_TILE_GROUPS_LSB+:LCTX_TILE_GROUPS_W];
-  wire [2:0] ctx_kh = in_ctx[LCTX_KH_LSB+:LCTX_KH_W];
-  wire [1:0] ctx_pad_t = in_ctx[LCTX_PAD_T_LSB+:LCTX_PAD_T_W];
+  // Build small layers from narrow fields, so that the wide arithmetic of the
+  // sequencer sees constant upper bits. Rows of a map never overlap.
+  reg [LCTX_W-1:0] in_ctx;
+  always @(*) begin
+    in_ctx = {LCTX_W{1'b0}};
+    in_ctx[LCTX_OP_LSB+:LCTX_OP_W] = in_op;
+    in_ctx[LCTX_ACT16_LSB+:9] = in_flags;
+    in_ctx[LCTX_KH_LSB+:LCTX_KH_W] = {1'b0, in_kh};
+    in_ctx[LCTX_KW_LSB+:LCTX_KW_W] = {1'b0, in_kh};
+    in_ctx[LCTX_PAD_T_LSB+:LCTX_PAD_T_W] = {1'b0, in_pad_t};
+    in_ctx[LCTX_IN_W_LSB+:LCTX_IN_W_W] = {8'd0, in_in_w};
+    in_ctx[LCTX_IN_H_LSB+:LCTX_IN_H_W] = {7'd0, in_in_h};
+    in_ctx[LCTX_IN_C_LSB+:LCTX_IN_C_W] = 14'd8;
+    in_ctx[LCTX_OUT_W_LSB+:LCTX_OUT_W_W] = {8'd0, in_st_w};
+    in_ctx[LCTX_OUT_H_LSB+:LCTX_OUT_H_W] = {7'd0, in_out_h};
+    in_ctx[LCTX_OUT_C_LSB+:LCTX_OUT_C_W] = 14'd8;
+    in_ctx[LCTX_ST_W_LSB+:LCTX_ST_W_W] = {8'd0, in_st_w};
+    in_ctx[LCTX_ST_H_LSB+:LCTX_ST_H_W] = {7'd0, in_out_h};
+    in_ctx[LCTX_IN_WPP_LSB+:LCTX_IN_WPP_W] = {9'd0, in_in_wpp};
+    in_ctx[LCTX_OUT_WPP_LSB+:LCTX_OUT_WPP_W] = {9'd0, in_out_wpp};
+    in_ctx[LCTX_IN_NG_LSB+:LCTX_IN_NG_W] = {6'd0, in_ng[1:0]};
+    in_ctx[LCTX_OUT_NG_LSB+:LCTX_OUT_NG_W] = {6'd0, in_ng[3:2]};
+    in_ctx[LCTX_IN_RW_LSB+:LCTX_IN_RW_W] = {4'd0, in_rw[3:0]};
+    in_ctx[LCTX_OUT_RW_LSB+:LCTX_OUT_RW_W] = {4'd0, in_rw[7:4]};
+    in_ctx[LCTX_GROUP_WORDS_LSB+:LCTX_GROUP_WORDS_W] = {11'd0, in_group_words};
+    in_ctx[LCTX_NGROUPS_LSB+:LCTX_NGROUPS_W] = {9'd0, in_ngroups};
+    in_ctx[LCTX_TILE_ROWS_LSB+:LCTX_TILE_ROWS_W] = {6'd0, in_tile_rows};
+    in_ctx[LCTX_TILE_GROUPS_LSB+:LCTX_TILE_GROUPS_W] = {6'd0, in_tile_groups};
+    in_ctx[LCTX_IN_A_LSB+:LCTX_IN_A_W] = in_slots[1:0];
+    in_ctx[LCTX_IN_B_LSB+:LCTX_IN_B_W] = in_slots[3:2];
+    in_ctx[LCTX_IN_DBL_LSB] = in_dbl[0];
+    in_ctx[LCTX_OUT_A_LSB+:LCTX_OUT_A_W] = in_slots[5:4];
+    in_ctx[LCTX_OUT_B_LSB+:LCTX_OUT_B_W] = in_slots[7:6];
+    in_ctx[LCTX_OUT_DBL_LSB] = in_dbl[1];
+    in_ctx[LCTX_IN_ADDR_LSB+:LCTX_IN_ADDR_W] = {20'd0, in_in_addr, 3'd0};
+    in_ctx[LCTX_WGT_ADDR_LSB+:LCTX_WGT_ADDR_W] = {20'd0, in_wgt_addr, 3'd0};
+    in_ctx[LCTX_OUT_ADDR_LSB+:LCTX_OUT_ADDR_W] = {20'd0, in_out_addr, 3'd0};
+    in_ctx[LCTX_IN_PITCH_LSB+:LCTX_IN_PITCH_W] = {8'd0, in_in_pitch};
+    in_ctx[LCTX_OUT_PITCH_LSB+:LCTX_OUT_PITCH_W] = {7'd0, in_out_pitch};
+    in_ctx[LCTX_OUT_PIX_LSB+:LCTX_OUT_PIX_W] = {5'd0, in_out_pix};
+    in_ctx[LCTX_TAG_LSB+:LCTX_TAG_W] = in_tag;
+  end
 
   always @(*) begin
     if (in_try) begin
-      assume (ctx_in_w >= 10'd1 && ctx_in_w <= 10'd3);
-      assume (ctx_in_h >= 10'd1 && ctx_in_h <= 10'd4);
-      assume (ctx_out_h >= 10'd1 && ctx_out_h <= 10'd4);
-      assume (ctx_st_w >= 10'd1 && ctx_st_w <= 10'd3);
-      assume (ctx_in_wpp >= 11'd1 && ctx_in_wpp <= 11'd2);
-      assume (ctx_out_wpp >= 11'd1 && ctx_out_wpp <= 11'd2);
-      assume (ctx_out_pix >= ctx_out_wpp[7:0] && ctx_out_pix <= 8'd4);
-      assume (ctx_in_pitch >= ctx_in_w * ctx_in_wpp && ctx_in_pitch <= 12'd8);
-      assume (ctx_out_pitch >= (ctx_st_w - 10'd1) * ctx_out_pix + ctx_out_wpp &&
-              ctx_out_pitch <= 12'd16);
-      assume (ctx_in_addr[31:12] == 20'd0 && ctx_in_addr[2:0] == 3'd0);
-      assume (ctx_out_addr[31:12] == 20'd0 && ctx_out_addr[2:0] == 3'd0);
-      assume (ctx_group_words >= 14'd1 && ctx_group_words <= 14'd4);
-      assume (ctx_ngroups >= 11'd1 && ctx_ngroups <= 11'd2);
-      assume (ctx_tile_rows >= 8'd1 && ctx_tile_rows <= 8'd2);
-      assume (ctx_tile_groups >= 8'd1 && ctx_tile_groups <= 8'd2);
-      assume (ctx_kh >= 3'd1 && ctx_kh <= 3'd3);
-      assume (ctx_pad_t <= 2'd1);
+      assume (in_op != 2'd3 && in_kh != 2'd0 && in_in_w != 2'd0 && in_st_w != 2'd0);
+      assume (in_in_h != 3'd0 && in_out_h != 3'd0 && in_in_wpp != 2'd0 && in_out_wpp != 2'd0);
+      assume (in_group_words != 3'd0 && in_ngroups != 2'd0);
+      assume (in_tile_rows != 2'd0 && in_tile_groups != 2'd0);
+      assume ({1'b0, in_out_pix} >= {2'b00, in_out_wpp});
+      assume ({2'b00, in_in_pitch} >= in_in_w * in_in_wpp);
+      assume ({2'b00, in_out_pitch} >= (in_st_w - 2'd1) * in_out_pix + in_out_wpp);
     end
+  end
+
+  // Keep every handshake ready, so that only the layers and the store
+  // completions vary and the first load after a store falls within the bound
+  always @(*) begin
+    assume (rd_ready && wr_ready && cmp_ready);
+    assume (entry_free == 2'b11 && entry_settled == 2'b11);
   end
 
   // Hold a layer until it is taken

@@ -95,4 +95,10 @@ module wf_cmd_fence_props (
       assert (fence_gap < 8'h80 || done_gap < 8'h80);
   end
 
+  // Reach a load behind an overlapping store that is not complete
+  always @(posedge clk) begin
+    if (rst_n) cover (rd_valid && rd_ready && ld_is_load && props_tracking && overlap &&
+                      done_gap >= 8'h80);
+  end
+
 endmodule

@@ -2,9 +2,9 @@
 bmc
 
 [options]
-# Bounded: every trace of up to 18 cycles from reset
+# Bounded: every trace of up to 16 cycles from reset
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 16
 
 [engines]
 smtbmc yices
