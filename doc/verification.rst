@@ -488,7 +488,7 @@ Proof                    Module           Method         Properties
                                                          outstanding, load address
                                                          after its fence
 ``wf_dma_wr``            ``wf_dma_wr``    bounded,       every beat inside an addressed
-                                          18 cycles      burst with wlast on the last,
+                                          16 cycles      burst with wlast on the last,
                                                          every response matched, each
                                                          command done once, at most 8
                                                          bursts outstanding, a store
@@ -576,11 +576,12 @@ done exactly once, and that ``dma_stores_done`` never counts a tile store
 while one of its bursts is still without its response.
 
 Both proofs run without flush and clear, so the error and abort paths, which
-drop beats on purpose, are not covered. They are bounded: 16 cycles reach
-descriptor and weight bursts to their ports and up to 4 outstanding read
-bursts, but not an activation command after its 10-cycle size multiply or
-the limit of 8 outstanding bursts, which the checkers below watch in every
-top-level case.
+drop beats on purpose, are not covered. They are bounded to 16 cycles from
+reset. That reaches descriptor, weight and fully connected input beats
+through to their ports, but not an activation command, which first spends
+10 cycles in its size multiply, nor the limit of 8 outstanding bursts,
+because addresses are at least 3 cycles apart. The checkers below watch
+both in every top-level case.
 
 Store fence
 ~~~~~~~~~~~
@@ -599,9 +600,12 @@ The fence harness offers small layers (maps of up to 3 by 7 pixels with 1 to
 assignment) whose rows do not overlap, as the descriptor check requires. It
 computes the byte range of every store and load from the command fields
 alone, follows one store chosen freely, and checks every later load that
-overlaps it. 34 cycles reach the first load after a store, both within a
-layer and in the next layer, but not the store table overflow after 8
-stores, which the checker covers in simulation only.
+overlaps it. Every command handshake is kept ready, so that only the layers
+and the store completions vary. The first load that can follow a store
+comes about 30 cycles after reset, at the second row tile of a layer, so the
+proof is bounded to 34 cycles, and ``sby`` stops it as a failure after 20
+minutes. The store table overflow after 8 stores lies beyond the bound and
+is checked in simulation only.
 
 The same rules run in simulation as concurrent assertions in bound
 checkers, which ``dv/checkers/checkers.f`` includes in the top-level build.
@@ -659,7 +663,13 @@ Proof               Fault                                           Result
 ``wf_cmd_queue``    read pointer steps by two                       fails at step 4
 ``wf_tenc_ser``     next term taken from the current digit upward   fails at step 4
 ``wf_tenc_ser``     ``ser_stop`` ignored                            fails at step 4
+``wf_dma_rd``       fence check of a load always met                fails at step 8
+``wf_dma_rd``       router takes a beat while its output is full    fails at step 14
+``wf_dma_wr``       every response treated as its command's last    fails at step 14
 =================== =============================================== ==================
+
+The store fence proof has no fault check yet, because no run of it finished
+on the shared build machine.
 
 Coverage
 --------
