@@ -142,7 +142,8 @@ coverage: coverage-tb $(addprefix coverage-unit-,$(UNITS))
 	rm -rf $(COVERAGE)/cases/run
 	-WF_COVERAGE_SIM=$(COVERAGE)/tb/sim $(PYTHON) dv/run_tests.py --sim dv/coverage/sim_cov.sh \
 	  --build $(COVERAGE)/cases --list dv/tests/lists/ci.txt
-	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --min $(COVERAGE_MIN) \
+	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
+	  --cover-reasons dv/coverage/cover_reasons.txt --min $(COVERAGE_MIN) \
 	  --out $(COVERAGE)/report $(COVERAGE)/unit-*/coverage.dat \
 	  $(COVERAGE)/cases/run/*/coverage.dat
 

@@ -697,6 +697,9 @@ the rest, write the annotated sources and write the summary in lcov form
 point is one ``DA`` record and a branch point one ``BRDA`` record, hit when
 its count is above zero. Points on the lines listed in
 ``dv/coverage/exclusions.txt`` are left out, each for the reason given there.
+An exclusion names its line by the exact text of the line, so it still finds
+the line after edits elsewhere in the file, and the report fails when that
+text is gone.
 The target fails when line or branch coverage is below 90%, when a line of
 the summary cannot be read, or when no top-level run passed. The merged
 file, the summary, the annotated sources and the table are written to
@@ -705,7 +708,8 @@ file, the summary, the annotated sources and the table are written to
 The cover points of the test plan are ``cover property`` statements in
 ``dv/checkers/wf_cover.sv``, which is bound to ``wf_npu_top``. The report
 lists the hit count of each as hit or missed. A cover point can be hit only
-on the top-level testbench.
+on the top-level testbench. Every missed point must be listed with its
+reason in ``dv/coverage/cover_reasons.txt``, or the target fails.
 
 Results
 ~~~~~~~

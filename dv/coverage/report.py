@@ -35,19 +35,29 @@ def run_passed(path):
 
 
 def read_exclusions(path):
-    """Return {file: [(first, last, reason)]} from lines of 'file first-last reason'."""
+    """Return {file: [(first, last, reason)]} from lines of 'file lines reason'.
+
+    The lines are a range such as 120-124, or the exact text of the excluded line in
+    double quotes, which still finds the line after edits elsewhere in the file.
+    """
     ranges = defaultdict(list)
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            text = line.split("#", 1)[0].strip()
-            if not text:
+            text = line.strip()
+            if not text or text.startswith("#"):
                 continue
-            words = text.split(None, 2)
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1]) if len(words) > 1 else None
-            if len(words) < 3 or not match:
-                sys.exit(f"{path}:{number}: expected 'file first-last reason'")
-            ranges[words[0]].append((int(match.group(1)), int(match.group(2) or match.group(1)),
-                                     words[2]))
+            match = re.fullmatch(r'(\S+)\s+(?:(\d+)(?:-(\d+))?|"([^"]+)")\s+(.+)', text)
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'file first-last reason' or 'file \"text\" reason'")
+            name, first, last, quoted, reason = match.groups()
+            if quoted is None:
+                ranges[name].append((int(first), int(last or first), reason))
+                continue
+            with open(os.path.join(ROOT, name), errors="replace") as source:
+                found = [at for at, code in enumerate(source, 1) if code.strip() == quoted]
+            if not found:
+                sys.exit(f"{path}:{number}: '{quoted}' is no longer in {name}")
+            ranges[name].extend((at, at, reason) for at in found)
     return ranges
 
 
@@ -98,6 +108,8 @@ def main():
     parser = argparse.ArgumentParser(description="Report RTL coverage from verilator_coverage")
     parser.add_argument("files", nargs="+", help="coverage.dat files")
     parser.add_argument("--exclusions", required=True, help="excluded RTL line ranges")
+    parser.add_argument("--cover-reasons", required=True,
+                        help="reasons for cover points that the tests do not hit")
     parser.add_argument("--min", type=float, required=True, help="lowest passing total in percent")
     parser.add_argument("--out", required=True, help="folder for the merged file and tables")
     args = parser.parse_args()
@@ -163,13 +175,25 @@ def main():
     lines.append(f"{'total':28} {totals['line'][0]:5}/{totals['line'][1]:<5} {line_pct:4.1f}% "
                  f"{totals['branch'][0]:5}/{totals['branch'][1]:<5} {branch_pct:4.1f}%")
 
-    # List the cover points, each hit or missed
+    # List the cover points, each hit or missed with its reason
     covers = read_covers(merged)
+    reasons = {}
+    with open(args.cover_reasons) as handle:
+        for text in handle:
+            if text.strip() and not text.startswith("#"):
+                label, reason = text.strip().split(None, 1)
+                reasons[label] = reason
+    unexplained = 0
     lines.append("")
     for label in sorted(covers):
-        lines.append(f"{label:52} {covers[label]:10}  {'hit' if covers[label] else 'MISSED'}")
+        verdict = "hit" if covers[label] else "missed"
+        if not covers[label]:
+            verdict += ": " + reasons.get(label, "NO REASON GIVEN")
+            unexplained += label not in reasons
+        lines.append(f"{label:52} {covers[label]:10}  {verdict}")
     hit_covers = sum(1 for count in covers.values() if count)
-    lines.append(f"cover points hit: {hit_covers} of {len(covers)}")
+    lines.append(f"cover points hit: {hit_covers} of {len(covers)}, "
+                 f"{unexplained} missed without a reason")
 
     text = "\n".join(lines)
     print(text)
@@ -181,6 +205,9 @@ def main():
     failed = line_pct < args.min or branch_pct < args.min
     if not covers:
         print("coverage: no cover points in the data, the top-level runs are missing")
+        failed = True
+    if unexplained:
+        print(f"coverage: {unexplained} cover points missed without a reason")
         failed = True
     print("coverage: FAILED" if failed else "coverage: PASSED")
     return 1 if failed else 0
