@@ -499,8 +499,12 @@ Proof                    Module           Method         Properties
                                                          waits for that store
 ======================== ================ ============== ===============================
 
-The first four proofs take about 40 s of processor time. The three bounded
-proofs of the DMA and the fence take about PROOF_CPU of processor time.
+The first four proofs take about 40 s of processor time, and the DMA read
+proof about 45 s. The DMA write proof passed in 9 minutes of wall time on a
+heavily loaded build machine, where its processor time was not measured. The
+store fence proof did not finish: on the same loaded machine it reached 30
+of its 34 cycles before ``sby`` stopped it after 20 minutes, so ``make
+formal`` counts it as failed.
 
 Slot tokens
 ~~~~~~~~~~~
@@ -714,7 +718,34 @@ reason in ``dv/coverage/cover_reasons.txt``, or the target fails.
 Results
 ~~~~~~~
 
-COVERAGE_RESULTS
+The figures below were measured by the commands of ``make coverage``, run
+one after the other on the shared build machine. Every one of the 32 cases
+of the CI list and every unit testbench passed, so all 39 runs count.
+
+=========== ============= ============= ==========
+Scope       Line          Branch        Excluded
+=========== ============= ============= ==========
+RTL         99.8%         98.2%         9 points
+            (2,521/2,527) (6,875/7,001)
+=========== ============= ============= ==========
+
+The missed line points are in ``wf_cmd.v`` (4) and ``wf_opf_walk.v`` (2),
+and the least covered file for branches is ``wf_sram_model.v`` (91%). The
+table per file is in ``$BUILD/coverage/report/coverage.txt``.
+
+38 of the 41 cover points were hit. The three missed ones, with their
+reasons in ``dv/coverage/cover_reasons.txt``, are a post-processor wait for
+its output slot, a push in the cycle of a job start, and a second row tile
+with single input buffering. Each still needs a case. Note that Verilator
+folds the instances of a ``cover property`` inside a generate loop into one
+point, so the points of each loop (operation and precision, kernel sizes,
+paddings, error codes, column blocks) count as hit when any one of their
+instances is hit. Each of these needs its own point before the report can
+show a missed combination.
+
+The top-level coverage build took 66 minutes of wall time on the loaded
+machine and about 19 minutes of processor time. The 32 cases then took about
+4 minutes of processor time.
 
 Mutants
 -------

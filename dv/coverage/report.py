@@ -86,7 +86,7 @@ def read_info(path):
 
 
 def read_covers(path):
-    """Return {label: hits} for the cover points of the merged coverage file."""
+    """Return {label: hits} for the cover points of one run, with generate indices."""
     covers = defaultdict(int)
     with open(path, errors="replace") as handle:
         for line in handle:
@@ -176,7 +176,10 @@ def main():
                  f"{totals['branch'][0]:5}/{totals['branch'][1]:<5} {branch_pct:4.1f}%")
 
     # List the cover points, each hit or missed with its reason
-    covers = read_covers(merged)
+    covers = defaultdict(int)
+    for path in passing:
+        for label, count in read_covers(path).items():
+            covers[label] += count
     reasons = {}
     with open(args.cover_reasons) as handle:
         for text in handle:
