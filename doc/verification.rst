@@ -906,7 +906,15 @@ and stays open until that check exists.
 Cost
 ~~~~
 
-MUTANT_COST
+With the compiler cache, two ``tb_cmd`` rows took 92 s of processor time
+together (``run.sh 3`` and ``run.sh 7`` after an earlier run had filled the
+cache), against about 99 s per row without it. 33 of the 48 compiles were
+cache hits, and the misses are the files of the mutated module and the
+precompiled header. The whole table has not been run since the cache was
+added. From these parts, 30 rows with cold first builds of the seven
+testbenches take about 35 minutes of processor time, and the three ``eqy``
+proofs, which take 8 to 9 minutes each, add about 25, so the step needs
+about half an hour of wall time on two cores.
 
 Continuous integration
 ----------------------
@@ -947,4 +955,17 @@ outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
 solvers are taken from the build machine, because Debian carries older
 versions of them.
 
-CI_COST
+The whole of ``make ci`` has not been timed on two cores. Measure it with
+the command below on an otherwise idle machine.
+
+.. code-block:: sh
+
+   taskset -c 0,1 make ci BUILD=<folder>
+
+From its parts it needs about 75 minutes of wall time on two cores, well
+above the aim of half an hour, and the limit of 6,600 s keeps it inside
+two hours. The largest parts are the two top-level builds (the plain one for
+the case list and the instrumented one for coverage, about 15 and 19 minutes
+of processor time), the mutant step and the store fence proof. Running the
+case list once on the instrumented build, for both the verdicts and the
+coverage, would save one of the two builds.
