@@ -965,7 +965,7 @@ the command below on an otherwise idle machine.
 From its parts it needs about 75 minutes of wall time on two cores, well
 above the aim of half an hour, and the limit of 6,600 s keeps it inside
 two hours. The largest parts are the two top-level builds (the plain one for
-the case list and the instrumented one for coverage, about 15 and 19 minutes
-of processor time), the mutant step and the store fence proof. Running the
+the case list and the instrumented one for coverage, which took about 19
+minutes of processor time here), the mutant step and the store fence proof. Running the
 case list once on the instrumented build, for both the verdicts and the
 coverage, would save one of the two builds.
