@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Mutant row lookup: find a row's old text in its file and apply or check it."""
+# Mutant row lookup
 
 import argparse
 import sys
@@ -15,7 +15,7 @@ def find_line(lines, old, hint):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Find a mutant row's old text and apply its new text")
     parser.add_argument("path", help="RTL file to search")
     parser.add_argument("hint", type=int, help="line number of the row, used only as a hint")
     parser.add_argument("old", help="old text of the line, without its indentation")
