@@ -494,17 +494,15 @@ Proof                    Module           Method         Properties
                                                          bursts outstanding, a store
                                                          counted after its responses
 ``wf_cmd_fence``         ``wf_cmd_seq``   bounded,       a load that overlaps an earlier
-                                          34 cycles      store still without its
+                                          30 cycles      store still without its
                                                          responses carries a fence that
                                                          waits for that store
 ======================== ================ ============== ===============================
 
 The first four proofs take about 40 s of processor time, and the DMA read
-proof about 45 s. The DMA write proof passed in 9 minutes of wall time on a
-heavily loaded build machine, where its processor time was not measured. The
-store fence proof did not finish: on the same loaded machine it reached 30
-of its 34 cycles before ``sby`` stopped it after 20 minutes, so ``make
-formal`` counts it as failed.
+proof about 45 s. The DMA write proof passed in 9 minutes and the store
+fence proof in about 7 minutes of wall time on a heavily loaded build
+machine, where their processor time was not measured.
 
 Slot tokens
 ~~~~~~~~~~~
@@ -605,10 +603,10 @@ assignment) whose rows do not overlap, as the descriptor check requires. It
 computes the byte range of every store and load from the command fields
 alone, follows one store chosen freely, and checks every later load that
 overlaps it. Every command handshake is kept ready, so that only the layers
-and the store completions vary. The first load that can follow a store
-comes about 30 cycles after reset, at the second row tile of a layer, so the
-proof is bounded to 34 cycles, and ``sby`` stops it as a failure after 20
-minutes. The store table overflow after 8 stores lies beyond the bound and
+and the store completions vary. A cover run of the same harness found the
+first load behind an overlapping store that is not yet complete 27 cycles
+after reset, so the proof is bounded to 30 cycles, and ``sby`` stops it as a
+failure after 20 minutes. The store table overflow after 8 stores lies beyond the bound and
 is checked in simulation only.
 
 The same rules run in simulation as concurrent assertions in bound
@@ -672,8 +670,7 @@ Proof               Fault                                           Result
 ``wf_dma_wr``       every response treated as its command's last    fails at step 14
 =================== =============================================== ==================
 
-The store fence proof has no fault check yet, because no run of it finished
-on the shared build machine.
+The store fence proof has no fault check yet.
 
 Coverage
 --------

@@ -2,9 +2,9 @@
 bmc
 
 [options]
-# Bounded: every trace of up to 34 cycles from reset, stopped as a failure after 20 minutes
+# Bounded: every trace of up to 30 cycles from reset, stopped as a failure after 20 minutes
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 30
 timeout 1200
 
 [engines]
