@@ -500,9 +500,9 @@ Proof                    Module           Method         Properties
 ======================== ================ ============== ===============================
 
 The first four proofs take about 40 s of processor time, and the DMA read
-proof about 45 s. The DMA write proof passed in 9 minutes and the store
-fence proof in about 7 minutes of wall time on a heavily loaded build
-machine, where their processor time was not measured.
+proof about 45 s. The store fence proof takes about 4.5 minutes. The DMA
+write proof passed in 9 minutes of wall time on a heavily loaded build
+machine, where its processor time was not measured.
 
 Slot tokens
 ~~~~~~~~~~~
@@ -668,9 +668,8 @@ Proof               Fault                                           Result
 ``wf_dma_rd``       fence check of a load always met                fails at step 8
 ``wf_dma_rd``       router takes a beat while its output is full    fails at step 14
 ``wf_dma_wr``       every response treated as its command's last    fails at step 14
+``wf_cmd_fence``    fence of an overlapping store one too low       fails at step 27
 =================== =============================================== ==================
-
-The store fence proof has no fault check yet.
 
 Coverage
 --------
