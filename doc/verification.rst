@@ -567,8 +567,9 @@ beat arrives there exactly once and at the port of its kind, that no port
 delivers a number that never arrived, and that the beat has arrived once the
 engine is idle with no command left. The harness also holds a count of
 completed stores and checks that no load address is raised before the count
-reaches the load's fence. Fences are kept within 16 stores of the count, as
-the sequencer keeps them.
+reaches the load's fence. Because fences are compared modulo 256, the
+harness keeps each fence at most 16 stores ahead of the count and less than
+64 behind it.
 
 The write harness numbers its tile stores and places the number in the upper
 address bits, so every burst names its store. It answers each burst once its
