@@ -499,10 +499,9 @@ Proof                    Module           Method         Properties
                                                          waits for that store
 ======================== ================ ============== ===============================
 
-The first four proofs take about 40 s of processor time, and the DMA read
-proof about 45 s. The store fence proof takes about 4.5 minutes. The DMA
-write proof passed in 9 minutes of wall time on a heavily loaded build
-machine, where its processor time was not measured.
+The first four proofs take about 40 s of processor time, the DMA read proof
+about 45 s, the DMA write proof about 25 s and the store fence proof about
+4.5 minutes.
 
 Slot tokens
 ~~~~~~~~~~~
