@@ -82,7 +82,7 @@ xcheck-job: xcheck
 	  +desc=$(XCHECK_DESC) | tee job.log && grep -q "TEST PASSED" job.log
 
 # Proofs
-FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser
+FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser wf_dma_rd wf_dma_wr wf_cmd_fence
 
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -182,7 +182,7 @@ gate-top:
 # Line, branch and cover point coverage over the CI list and the unit testbenches
 .PHONY: coverage coverage-tb
 COVERAGE := $(BUILD)/coverage
-COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000
 COVERAGE_MIN := 90
 
 coverage-tb:
@@ -196,7 +196,7 @@ coverage-unit-%:
 	@mkdir -p $(COVERAGE)/unit-$*
 	@echo "coverage: building unit $*"
 	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_$* -Mdir $(COVERAGE)/unit-$* \
-	  -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COVERAGE)/unit-$*/build.log 2>&1 \
+	  dv/coverage/coverage.vlt -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COVERAGE)/unit-$*/build.log 2>&1 \
 	  || (tail -30 $(COVERAGE)/unit-$*/build.log; exit 1)
 	@echo "coverage: running unit $*"
 	@rm -f $(COVERAGE)/unit-$*/coverage.dat
@@ -209,7 +209,8 @@ coverage: coverage-tb $(addprefix coverage-unit-,$(UNITS))
 	rm -rf $(COVERAGE)/cases/run
 	-WF_COVERAGE_SIM=$(COVERAGE)/tb/sim $(PYTHON) dv/run_tests.py --sim dv/coverage/sim_cov.sh \
 	  --build $(COVERAGE)/cases --list dv/tests/lists/ci.txt
-	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --min $(COVERAGE_MIN) \
+	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
+	  --cover-reasons dv/coverage/cover_reasons.txt --min $(COVERAGE_MIN) \
 	  --out $(COVERAGE)/report $(COVERAGE)/unit-*/coverage.dat \
 	  $(COVERAGE)/cases/run/*/coverage.dat
 

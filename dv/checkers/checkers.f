@@ -13,3 +13,6 @@ dv/checkers/wf_cmd_tok_chk.sv
 dv/checkers/wf_cmd_queue_chk.sv
 dv/checkers/wf_tenc_ser_chk.sv
 dv/checkers/wf_pwr_chk.sv
+dv/checkers/wf_dma_rd_chk.sv
+dv/checkers/wf_dma_wr_chk.sv
+dv/checkers/wf_cmd_fence_chk.sv
