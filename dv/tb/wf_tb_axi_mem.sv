@@ -127,6 +127,29 @@ module wf_tb_axi_mem (
     return 0;
   endfunction
 
+  // Flag a read that overlaps a write burst still waiting for its response.
+  // The memory commits a burst at its last beat, so such a read would return
+  // new data here but may return old data in the SoC.
+  function automatic void check_read_order(input logic [31:0] addr, input logic [7:0] len);
+    logic [32:0] rd_lo, rd_hi, wr_lo, wr_hi;
+    rd_lo = {1'b0, addr};
+    rd_hi = rd_lo + ((33'(len) + 1) << 3);
+    foreach (aw_q[i]) begin
+      wr_lo = {1'b0, aw_q[i].addr};
+      wr_hi = wr_lo + ((33'(aw_q[i].len) + 1) << 3);
+      if (rd_lo < wr_hi && wr_lo < rd_hi)
+        report($sformatf("read at %08h len %0d overlaps write at %08h awaiting its data",
+                         addr, len, aw_q[i].addr));
+    end
+    foreach (b_q[i]) begin
+      wr_lo = {1'b0, b_q[i].addr};
+      wr_hi = wr_lo + ((33'(b_q[i].len) + 1) << 3);
+      if (rd_lo < wr_hi && wr_lo < rd_hi)
+        report($sformatf("read at %08h len %0d overlaps write at %08h awaiting its response",
+                         addr, len, b_q[i].addr));
+    end
+  endfunction
+
   // Return a fixed pattern for memory the case never set, so stray reads are repeatable
   function automatic logic [63:0] peek(input logic [28:0] word);
     if (mem.exists(word)) return mem[word];
@@ -292,6 +315,7 @@ module wf_tb_axi_mem (
       // Accept read address
       if (arvalid && arready) begin
         check_request("AR", arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot);
+        check_read_order(araddr, arlen);
         ar_q.push_back('{araddr, arlen, arid, cycle + latency});
         read_beats_open += arlen + 1;
         if (ar_q.size() > MaxReadBursts)
