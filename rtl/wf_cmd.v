@@ -62,8 +62,14 @@ module wf_cmd (
     opf_stat_wait_dma,
     opf_stat_tag,
     post_stat_wait_slot,
-    cmd_flush,
-    cmd_clear,
+    cmd_flush_dma,
+    cmd_flush_opf,
+    cmd_flush_post,
+    cmd_clear_dma,
+    cmd_clear_opf,
+    cmd_clear_tenc,
+    cmd_clear_pe,
+    cmd_clear_post,
     cmd_act_slot_use,
     cmd_wgt_use
 );
@@ -148,12 +154,21 @@ module wf_cmd (
   input wire opf_stat_wait_dma;
   input wire [NPU_TAG_W-1:0] opf_stat_tag;
   input wire post_stat_wait_slot;
-  output wire cmd_flush;
-  output wire cmd_clear;
+  output reg cmd_flush_dma;
+  output reg cmd_flush_opf;
+  output reg cmd_flush_post;
+  output reg cmd_clear_dma;
+  output reg cmd_clear_opf;
+  output reg cmd_clear_tenc;
+  output reg cmd_clear_pe;
+  output reg cmd_clear_post;
   output wire [SPAD_ACT_SLOTS-1:0] cmd_act_slot_use;
   output wire cmd_wgt_use;
 
   reg [2:0] ctrl_state;
+  reg [2:0] ctrl_state_next;
+  reg cmd_flush;
+  reg cmd_clear;
   reg ctrl_abort_mode;
   reg ctrl_abort_seen;
   reg [1:0] ctrl_settle;
@@ -440,6 +455,32 @@ module wf_cmd (
   wire abort_now = regs_abort || ctrl_abort_seen;
 
   // Drain control
+  wire ctrl_settled = (ctrl_settle == FLUSH_SETTLE);
+  wire ctrl_abort_take = abort_now &&
+      ((ctrl_state == C_RUN) || (ctrl_state == C_DRAIN) || (ctrl_state == C_FLUSH));
+
+  always @(*) begin
+    ctrl_state_next = ctrl_state;
+    case (ctrl_state)
+      C_RUN: begin
+        if (abort_now) ctrl_state_next = C_FLUSH;
+        else if (err_take) ctrl_state_next = C_DRAIN;
+      end
+
+      C_DRAIN: begin
+        if (abort_now || (!earlier_pending && !err_take)) ctrl_state_next = C_FLUSH;
+      end
+
+      C_FLUSH: begin
+        if (ctrl_settled && dma_idle && post_idle) ctrl_state_next = C_CLEAR;
+      end
+
+      C_CLEAR: ctrl_state_next = C_REPORT;
+
+      default: ctrl_state_next = C_RUN;
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_state      <= C_RUN;
@@ -447,47 +488,85 @@ module wf_cmd (
       ctrl_abort_seen <= 1'b0;
       ctrl_settle     <= 2'd0;
     end else begin
+      ctrl_state <= ctrl_state_next;
       if (regs_abort) ctrl_abort_seen <= 1'b1;
-      case (ctrl_state)
-        C_RUN: begin
-          ctrl_settle <= 2'd0;
-          if (abort_now) begin
-            ctrl_abort_mode <= 1'b1;
-            ctrl_abort_seen <= 1'b0;
-            ctrl_state      <= C_FLUSH;
-          end else if (err_take) ctrl_state <= C_DRAIN;
-        end
-
-        C_DRAIN: begin
-          if (abort_now) begin
-            ctrl_abort_mode <= 1'b1;
-            ctrl_abort_seen <= 1'b0;
-            ctrl_state      <= C_FLUSH;
-          end else if (!earlier_pending && !err_take) ctrl_state <= C_FLUSH;
-        end
-
-        C_FLUSH: begin
-          if (abort_now) begin
-            ctrl_abort_mode <= 1'b1;
-            ctrl_abort_seen <= 1'b0;
-          end
-          if (ctrl_settle != FLUSH_SETTLE) ctrl_settle <= ctrl_settle + 2'd1;
-          else if (dma_idle && post_idle) ctrl_state <= C_CLEAR;
-        end
-
-        C_CLEAR: ctrl_state <= C_REPORT;
-
-        default: begin
-          ctrl_abort_mode <= 1'b0;
-          ctrl_state      <= C_RUN;
-        end
-      endcase
+      if (ctrl_abort_take) begin
+        ctrl_abort_mode <= 1'b1;
+        ctrl_abort_seen <= 1'b0;
+      end
+      if (ctrl_state != C_FLUSH) ctrl_settle <= 2'd0;
+      else if (!ctrl_settled) ctrl_settle <= ctrl_settle + 2'd1;
+      if (ctrl_state == C_REPORT) ctrl_abort_mode <= 1'b0;
     end
   end
 
   // Flush stays up through the clear so no engine takes a held command
-  assign cmd_flush = (ctrl_state == C_FLUSH) || (ctrl_state == C_CLEAR);
-  assign cmd_clear = (ctrl_state == C_CLEAR);
+  wire flush_next = (ctrl_state_next == C_FLUSH) || (ctrl_state_next == C_CLEAR);
+  wire clear_next = (ctrl_state_next == C_CLEAR);
+
+  // Register one flush and one clear per unit
+  // Each copy is kept apart in synthesis, because a single clear net would
+  // reach every flop of the block from the state decode in one cycle.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_flush <= 1'b0;
+    else cmd_flush <= flush_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_flush_dma <= 1'b0;
+    else cmd_flush_dma <= flush_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_flush_opf <= 1'b0;
+    else cmd_flush_opf <= flush_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_flush_post <= 1'b0;
+    else cmd_flush_post <= flush_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_clear <= 1'b0;
+    else cmd_clear <= clear_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_clear_dma <= 1'b0;
+    else cmd_clear_dma <= clear_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_clear_opf <= 1'b0;
+    else cmd_clear_opf <= clear_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_clear_tenc <= 1'b0;
+    else cmd_clear_tenc <= clear_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_clear_pe <= 1'b0;
+    else cmd_clear_pe <= clear_next;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_clear_post <= 1'b0;
+    else cmd_clear_post <= clear_next;
+  end
+
   assign cmd_draining = (ctrl_state != C_RUN);
   assign cmd_ev_error = (ctrl_state == C_REPORT) && !ctrl_abort_mode;
   assign cmd_ev_abort_done = (ctrl_state == C_REPORT) && ctrl_abort_mode;

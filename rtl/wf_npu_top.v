@@ -89,8 +89,14 @@ module wf_npu_top (
   wire        cmd_busy;
   wire        cmd_draining;
   wire [2:0]  cmd_qlevel;
-  wire        cmd_flush;
-  wire        cmd_clear;
+  wire        cmd_flush_dma;
+  wire        cmd_flush_opf;
+  wire        cmd_flush_post;
+  wire        cmd_clear_dma;
+  wire        cmd_clear_opf;
+  wire        cmd_clear_tenc;
+  wire        cmd_clear_pe;
+  wire        cmd_clear_post;
   wire [3:0]  cmd_act_slot_use;
   wire        cmd_wgt_use;
 
@@ -311,8 +317,14 @@ module wf_npu_top (
       .opf_stat_wait_dma    (opf_stat_wait_dma),
       .opf_stat_tag         (opf_stat_tag),
       .post_stat_wait_slot  (post_stat_wait_slot),
-      .cmd_flush            (cmd_flush),
-      .cmd_clear            (cmd_clear),
+      .cmd_flush_dma        (cmd_flush_dma),
+      .cmd_flush_opf        (cmd_flush_opf),
+      .cmd_flush_post       (cmd_flush_post),
+      .cmd_clear_dma        (cmd_clear_dma),
+      .cmd_clear_opf        (cmd_clear_opf),
+      .cmd_clear_tenc       (cmd_clear_tenc),
+      .cmd_clear_pe         (cmd_clear_pe),
+      .cmd_clear_post       (cmd_clear_post),
       .cmd_act_slot_use     (cmd_act_slot_use),
       .cmd_wgt_use          (cmd_wgt_use)
   );
@@ -337,8 +349,8 @@ module wf_npu_top (
       .dma_wr_done_err        (dma_wr_done_err),
       .dma_wr_done_tag        (dma_wr_done_tag),
       .dma_wr_done_status     (dma_wr_done_status),
-      .cmd_flush              (cmd_flush),
-      .cmd_clear              (cmd_clear),
+      .cmd_flush              (cmd_flush_dma),
+      .cmd_clear              (cmd_clear_dma),
       .dma_idle               (dma_idle),
       .tok_act_use            (tok_act_use),
       .tok_act_full           (tok_act_full),
@@ -444,8 +456,8 @@ module wf_npu_top (
       .cmd_cmp_valid     (cmd_cmp_valid),
       .cmd_cmp_cmd       (cmd_cmp_cmd),
       .opf_cmp_ready     (opf_cmp_ready),
-      .cmd_flush         (cmd_flush),
-      .cmd_clear         (cmd_clear),
+      .cmd_flush         (cmd_flush_opf),
+      .cmd_clear         (cmd_clear_opf),
       .tok_act_use       (tok_act_use),
       .tok_act_full      (tok_act_full),
       .tok_act_rows      (tok_act_rows),
@@ -480,7 +492,7 @@ module wf_npu_top (
   wf_tenc u_tenc (
       .clk                  (clk),
       .rst_n                (sys_rst_n),
-      .cmd_clear            (cmd_clear),
+      .cmd_clear            (cmd_clear_tenc),
       .opf_set_valid        (opf_set_valid),
       .tenc_set_ready       (tenc_set_ready),
       .opf_set_act          (opf_set_act),
@@ -516,7 +528,7 @@ module wf_npu_top (
   wf_pe_array u_pe_array (
       .clk             (clk),
       .rst_n           (sys_rst_n),
-      .cmd_clear       (cmd_clear),
+      .cmd_clear       (cmd_clear_pe),
       .regs_pwr_en     (regs_pwr_en),
       .tenc_col_valid  (tenc_col_valid),
       .tenc_col_sign   (tenc_col_sign),
@@ -538,8 +550,8 @@ module wf_npu_top (
   wf_post u_post (
       .clk                 (clk),
       .rst_n               (sys_rst_n),
-      .cmd_flush           (cmd_flush),
-      .cmd_clear           (cmd_clear),
+      .cmd_flush           (cmd_flush_post),
+      .cmd_clear           (cmd_clear_post),
       .post_idle           (post_idle),
       .opf_pass_valid      (opf_pass_valid),
       .opf_pass            (opf_pass),

@@ -375,8 +375,8 @@ bind wf_npu_top wf_cover #(
 ) u_cover (
     .clk                (clk),
     .rst_n              (sys_rst_n),
-    .cmd_clear          (cmd_clear),
-    .cmd_flush          (cmd_flush),
+    .cmd_clear          (cmd_clear_dma),
+    .cmd_flush          (cmd_flush_dma),
     .cmp_valid          (cmd_cmp_valid),
     .cmp_ready          (opf_cmp_ready),
     .cmp_cmd            (cmd_cmp_cmd),

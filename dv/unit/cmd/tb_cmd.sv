@@ -39,6 +39,8 @@ module tb_cmd;
   wire cmd_push_err, cmd_ev_job_done, cmd_ev_error, cmd_ev_abort_done;
   wire [7:0] cmd_err_code, cmd_err_layer, cmd_err_job;
   wire cmd_busy, cmd_draining, cmd_flush, cmd_clear, cmd_wgt_use;
+  wire [1:0] cmd_flush_copy;
+  wire [3:0] cmd_clear_copy;
   wire [2:0] cmd_qlevel;
   wire [3:0] cmd_act_slot_use;
   wire cmd_rd_valid, cmd_wr_valid, cmd_cmp_valid;
@@ -186,8 +188,14 @@ module tb_cmd;
       .opf_stat_wait_dma   (opf_stat_wait_dma),
       .opf_stat_tag        (opf_stat_tag),
       .post_stat_wait_slot (post_stat_wait_slot),
-      .cmd_flush           (cmd_flush),
-      .cmd_clear           (cmd_clear),
+      .cmd_flush_dma       (cmd_flush),
+      .cmd_flush_opf       (cmd_flush_copy[0]),
+      .cmd_flush_post      (cmd_flush_copy[1]),
+      .cmd_clear_dma       (cmd_clear),
+      .cmd_clear_opf       (cmd_clear_copy[0]),
+      .cmd_clear_tenc      (cmd_clear_copy[1]),
+      .cmd_clear_pe        (cmd_clear_copy[2]),
+      .cmd_clear_post      (cmd_clear_copy[3]),
       .cmd_act_slot_use    (cmd_act_slot_use),
       .cmd_wgt_use         (cmd_wgt_use)
   );
@@ -843,6 +851,12 @@ module tb_cmd;
       last_err_layer <= cmd_err_layer;
       last_err_job   <= cmd_err_job;
     end
+  end
+
+  // Every unit's copy of flush and clear matches the one the monitors follow
+  always @(posedge clk) begin
+    if (cmd_flush_copy != {2{cmd_flush}}) $fatal(1, "flush copies differ");
+    if (cmd_clear_copy != {4{cmd_clear}}) $fatal(1, "clear copies differ");
   end
 
   // Abort pulses that land in the flush
