@@ -569,18 +569,79 @@ output words take on the AXI bus, ``ST_W x OUT_WPP x T_stored / r`` cycles at a
 ready rate of ``r`` words per cycle, and otherwise DMA_WAIT grows by the
 difference.
 
-The fixed latencies of the block (descriptor fetch and check, load start,
-read address spacing, step lead, drain, store tail) are listed with their
-values in the Cycle model section of the verification guide, and the model
-uses exactly those, except where the rules below replace them.
+The latencies below are counted from the register stages of the design. A
+latency of N cycles from event A to event B means that B is visible at the
+ports, or in the named unit, N cycles after the cycle of A, so one register
+between them gives one cycle. Each holds when no other access holds the bank
+or channel involved, and a row that gives a rule instead of a number depends
+on data.
+
+================ ======================== ========================= ====== ==========================================
+Name             From                     To                        Cycles Stages
+================ ======================== ========================= ====== ==========================================
+cmd_start        APB access phase of the  the job's first layer     2      push register, job queue pointer
+                 JOB_PUSH write           starts (block idle)
+desc_fetch       layer start              its descriptor read       6      fetch request, read command queue,
+                                          address (ARVALID)                address generator latch, token wait,
+                                                                           burst size, address register
+ar_spacing       AR handshake of a burst  ARVALID of the next burst 3      burst size, address register (same
+                                          of the same command              command)
+ar_next          AR handshake of a        ARVALID of the next       5      generator idle, latch, token wait,
+                 command's last burst     command's first burst            burst size, address register (15
+                                                                           for an input load, whose row size
+                                                                           takes a 10-step multiply)
+row_land         R handshake of the last  first operand read        6      read route, bank write, landed-row
+                 beat of input row ``r``  request of a step that                count, operand read register
+                                          reads row ``r``
+read_step        operand read request of  first cycle of that step  4      bank read, operand buffer, term encoder
+                 a step                                                    schedule
+drain            last cycle of a pass     drain valid to the        5      four array stages, drain register
+                                          post-processor
+post_ack         last pixel of a pass in  acknowledge to the array  1      acknowledge register
+                 the post-processor
+post_fill        acknowledge of a row     output slot full (slot    18     13 control stages, write stage, bank
+                 tile's last pass         token set)                       queue, write done, done count, fill
+                                                                           pulse, slot token
+post_bank        one operand read of the  post_fill grows by one    rule   operand reads take the bank first
+                 bank of the last word    cycle
+                 in the cycle it is due
+store_lead       output slot full         the store's first         2      store sequencer state, read request
+                                          scratchpad read request          register
+cascade_done     CASOUT slot full         layer completion          0      completion is taken in the cycle the
+                                                                           token is set
+cascade_lead     CASOUT slot full         consumer's first operand  1      operand read register, then
+                                          read request                     ``read_step``
+release_read     releasing step's last    that step's first cycle   4      as ``read_step``, at least
+                 operand read request
+release_address  releasing step's last    first read address of a   7      slot token, read engine, address
+                 operand read request     load waiting for the slot        register
+entry_free       completion of layer      layer ``n`` may start     3      record queued, entry freed, sequencer
+                 ``n - 2``
+status_address   B handshake of a layer's status record AW          10     when no store burst waits for its
+                 last store                                                address
+irq_job          B handshake of the       IRQ_STATUS.JOB and        3      response tracker, job done, register
+                 status record of the     JOBS_DONE
+                 job's last layer
+================ ======================== ========================= ====== ==========================================
+
+A step that reads a row landed from the bus therefore starts ``row_land +
+read_step`` cycles (10) after the row's last beat, and the first step of a
+CASIN consumer starts ``cascade_lead + read_step`` cycles (5) after its input
+slot is full. The stores of a row tile are held by the store command ahead
+of them and by the write buffer, so ``store_lead`` applies when the store
+command already waits for its slot. A store is delayed further while a status
+record waits to be written, which takes the record at the next burst
+boundary.
+
+The latencies from a descriptor's last beat through the descriptor check to
+the next request and to the layer's loads (``job_leave``, ``desc_ahead``,
+``desc_pair``, ``load_start``, ``fc_load_start``) and the read buffer's
+``read_free`` are not yet counted from the pipeline. The model uses the
+values measured at the ports, listed in the Cycle model section of the
+verification guide.
 
 Loads, slots and status records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The latencies below follow from the register stages of the design and hold
-when no other access holds the bank or channel involved. A cycle count from
-event A to event B means that B is visible at the ports, or in the named
-unit, that many rising edges after the edge that completes A.
 
 * Commands are issued in program order. The first row tile of a layer
   reads its first weight tile, then its input rows, then computes. The next
@@ -588,25 +649,22 @@ unit, that many rising edges after the edge that completes A.
   layer's last store command, and each waits only for its own slot and, for
   the input load, its fence. A step needs its weights and its input row.
 * The unit of landing is one input row of the load (IN_RW words in each
-  bank). The first operand read of a step that reads row ``r`` is requested
-  6 cycles after the R handshake of the last beat of row ``r``. The
-  remaining ``step_lead`` of the verification guide then applies to that
-  row instead of to the last beat of the tile.
+  bank). A step that reads row ``r`` waits for that row (``row_land``), not
+  for the whole tile.
 * The last step that reads an input slot releases it. Its last operand read
-  request comes 4 or more cycles before its first step cycle (up to two
-  steps earlier when the operand buffer has room). A load that waits for
-  that slot presents its first read address 7 cycles after that read
-  request.
+  request comes ``release_read`` or more cycles before its first step cycle
+  (up to two steps earlier when the operand buffer has room). A load that
+  waits for that slot presents its first read address ``release_address``
+  cycles after that read request.
 * A layer no longer waits for the status write of the layer two before it.
-  It can start 3 cycles after that layer completes (the entry is freed when
-  the record is queued).
-* A status record is addressed 10 cycles after the B handshake of its
-  layer's last store, when no store burst is waiting for its address. It is
-  written as one 4-beat burst and its response arrives one memory latency
-  after its address.
-* IRQ_STATUS.JOB and JOBS_DONE change 3 cycles after the B handshake of
-  the status record of the job's last layer.
-* Stores read the output slot once it is full, as before (``store_lead``).
+  It can start ``entry_free`` cycles after that layer completes (the entry
+  is freed when the record is queued).
+* A status record is addressed ``status_address`` cycles after the B
+  handshake of its layer's last store. It is written as one 4-beat burst
+  and its response arrives one memory latency after its address.
+* IRQ_STATUS.JOB and JOBS_DONE change ``irq_job`` cycles after the B
+  handshake of the status record of the job's last layer.
+* Stores read the output slot once it is full (``store_lead``).
 * A fully connected layer's computation is issued before its weight
   segments. A step waits for the whole segment that holds its chunk.
   Segment ``k + 2`` is loaded once the last step that reads segment ``k``

@@ -76,17 +76,17 @@ layer of a job that finds the block idle.
   the two weight slots. A step waits for the segment that holds the last
   word of its chunk, and segment k + 2 waits for the release of segment k's
   slot.
-* The read buffer holds 64 beats and frees each beat 2 cycles after it
-  arrives. At most 8 bursts are outstanding, and addresses are at least 3
-  cycles apart. Read data returns in order after the memory latency at the
+* The read buffer holds 64 beats and frees each beat ``read_free`` cycles
+  after it arrives. At most 8 bursts are outstanding, and addresses are at
+  least ``ar_spacing`` cycles apart (``ar_next`` between commands). Read data returns in order after the memory latency at the
   mean ready rate.
 * Steps run back to back. The last step of a pass waits until every earlier
   pass is acknowledged. The post-processor acknowledges a pass once it has
   processed it, at one cycle per valid output pixel (two with OUT16).
 * The last step that reads a slot, activation or weight, releases it. The
-  operand fetch requests that step's last read two steps ahead of it, and a
-  load that waits for the slot presents its first read address 7 cycles
-  after that request. The first pass of a row tile waits until its output
+  operand fetch requests that step's last read up to two steps ahead of it,
+  and a load that waits for the slot presents its first read address
+  ``release_address`` cycles after that request. The first pass of a row tile waits until its output
   slot has been stored. A load also waits for the write responses of earlier
   stores that overlap it.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
@@ -106,27 +106,27 @@ fence counts, but the previous layer's steps do not.
 
 By default the model follows the streaming command processor of the
 specification, which changes four of the rules above. A step waits for the
-input row it reads, ``step_lead`` cycles after that row's last beat, and
-only the step that releases the slot waits for the whole load. The first
-row tile of every layer reads its first weight tile ahead of its input
-rows. Layer n waits only until 3 cycles after layer n - 2 completes,
-because status records are queued, and stores are no longer held behind the
-previous layer's status write. Stores still wait for a full output slot.
+input row it reads, ``row_land + read_step`` cycles after that row's last
+beat, and only the step that releases the slot waits for the whole load.
+The first row tile of every layer reads its first weight tile ahead of its
+input rows. Layer n waits only until ``entry_free`` cycles after layer
+n - 2 completes, because status records are queued, and stores are no
+longer held behind the previous layer's status write. Stores still wait for
+a full output slot.
 For a design with the earlier command processor, which loads whole tiles
 and holds a layer for the status writes, give ``--whole-tile`` to
 ``gen_cases.py`` or ``targets.py``.
 
-The latencies below are the values the model uses. The specification's
-performance model section refers to this table. The values were measured
-at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
-from the cycles in ``reads.log`` and ``writes.log`` and from the status
-records, except the three release values and ``entry_free``, which the
-specification derives from the pipeline. The path from the last load beat
-to the first store beat cannot be split at the ports, so only the sum of
-``step_lead`` and the post-processor values is fixed by the traces.
-``status_done`` is 77 to 78 cycles on layers 2 to 5 of ``chain6_1x1``, where
-nothing else holds the loads, and ``status_queue`` rests on the one store of
-that job that was held.
+The model takes the latencies of the pipeline from the Performance model
+section of the specification. The values below are the ones the
+specification does not state yet. They were measured at the AXI ports with a
+memory that keeps every ready high (``axi 40 100 1``), from the cycles in
+``reads.log`` and ``writes.log`` and from the status records.
+``status_done``, ``status_queue`` and ``wait_origin`` apply only to the
+earlier command processor (``--whole-tile``). ``status_done`` is 77 to 78
+cycles on layers 2 to 5 of ``chain6_1x1``, where nothing else holds the
+loads, and ``status_queue`` rests on the one store of that job that was
+held.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -134,8 +134,6 @@ Parameter       Value  Meaning
 axi_latency     40     memory latency of the testbench, address to first data
 ready_rate      0.8    fraction of cycles in which the memory asserts a ready or
                        valid
-cmd_start       1      JOB_PUSH write to the start of the job's first layer
-desc_fetch      7      layer start to the descriptor read address
 job_leave       17     descriptor request of a queued job to its first layer's
                        start
 desc_ahead      17     last descriptor beat to the read address of the next
@@ -149,23 +147,9 @@ status_done     78     completion of layer n - 2 to the first load address of
                        layer n
 status_queue    6      completion of layer n - 1 to the first scratchpad read of
                        a held store of layer n
-ar_spacing      3      cycles between read addresses
 read_free       2      read beat to its buffer entry being free
-step_lead       10     last beat of a tile's loads to its first step
 wait_origin     6      command issue of a layer to the start of its DMA_WAIT
                        count
-drain           5      last cycle of a pass to drain valid
-post_ack        1      last pixel of a pass to its acknowledge
-release_read    4      releasing step's last read request to its first
-                       cycle, at least
-release_ahead   2      steps by which that read request leads the step
-release_address 7      that read request to the first address of a load
-                       waiting for the slot
-post_fill       5      acknowledge of a row tile's last pass to slot full
-store_lead      40     slot full to the store's first scratchpad read
-cascade_done    27     CASOUT slot full to layer completion
-entry_free      3      completion of layer n - 2 to the command issue of
-                       layer n, streaming command processor only
 =============== ====== ===========================================================
 
 The model also reports three figures per layer. The speedup estimate is
