@@ -593,8 +593,11 @@ ar_next          AR handshake of a        ARVALID of the next       5      gener
 row_land         R handshake of the last  first operand read        6      read route, bank write, landed-row
                  beat of input row ``r``  request of a step that                count, operand read register
                                           reads row ``r``
-read_step        operand read request of  first cycle of that step  4      bank read, operand buffer, term encoder
-                 a step                                                    schedule
+read_step        last operand read        start of that step in the 4      bank read, operand buffer, term encoder
+                 request of a step        term encoder                     schedule
+read_planes      first operand read       last one of the same step rule   one request per input plane, issued on
+                 request of a step                                         every second cycle, so ``2 (p - 1)``
+                                                                           for ``p`` planes
 drain            last cycle of a pass     drain valid to the        5      four array stages, drain register
                                           post-processor
 post_ack         last pixel of a pass in  acknowledge to the array  1      acknowledge register
@@ -609,8 +612,9 @@ store_lead       output slot full         the store's first         2      store
                                           scratchpad read request          register
 cascade_done     CASOUT slot full         layer completion          0      completion is taken in the cycle the
                                                                            token is set
-cascade_lead     CASOUT slot full         consumer's first operand  1      operand read register, then
-                                          read request                     ``read_step``
+cascade_lead     CASOUT slot full         consumer's first operand  1 or 2 operand read register, one more cycle
+                                          read request                     when the slot fills in the off cycle
+                                                                           of the operand fetch
 release_read     releasing step's last    that step's first cycle   4      as ``read_step``, at least
                  operand read request
 release_address  releasing step's last    first read address of a   7      slot token, read engine, address
@@ -625,9 +629,11 @@ irq_job          B handshake of the       IRQ_STATUS.JOB and        3      respo
 ================ ======================== ========================= ====== ==========================================
 
 A step that reads a row landed from the bus therefore starts ``row_land +
-read_step`` cycles (10) after the row's last beat, and the first step of a
-CASIN consumer starts ``cascade_lead + read_step`` cycles (5) after its input
-slot is full. The stores of a row tile are held by the store command ahead
+read_planes + read_step`` cycles after the row's last beat (10 for a step of
+one plane), and the first step of a CASIN consumer starts ``cascade_lead +
+read_planes + read_step`` cycles after its input slot is full. A CASOUT
+layer completes in the cycle its slot is full, so its consumer's TOTAL
+starts before that first step. The stores of a row tile are held by the store command ahead
 of them and by the write buffer, so ``store_lead`` applies when the store
 command already waits for its slot. A store is delayed further while a status
 record waits to be written, which takes the record at the next burst

@@ -106,10 +106,10 @@ fence counts, but the previous layer's steps do not.
 
 By default the model follows the streaming command processor of the
 specification, which changes four of the rules above. A step waits for the
-input row it reads, ``row_land + read_step`` cycles after that row's last
-beat, and only the step that releases the slot waits for the whole load.
-The first row tile of every layer reads its first weight tile ahead of its
-input rows. Layer n waits only until ``entry_free`` cycles after layer
+input row it reads, ``row_land + read_planes + read_step`` cycles after
+that row's last beat, and only the step that releases the slot waits for
+the whole load. The first row tile of every layer reads its first weight
+tile ahead of its input rows. Layer n waits only until ``entry_free`` cycles after layer
 n - 2 completes, because status records are queued, and stores are no
 longer held behind the previous layer's status write. Stores still wait for
 a full output slot.
