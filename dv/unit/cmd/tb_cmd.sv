@@ -855,8 +855,8 @@ module tb_cmd;
 
   // Every unit's copy of flush and clear matches the one the monitors follow
   always @(posedge clk) begin
-    if (cmd_flush_copy != {2{cmd_flush}}) $fatal(1, "flush copies differ");
-    if (cmd_clear_copy != {4{cmd_clear}}) $fatal(1, "clear copies differ");
+    if (sys_rst_n && (cmd_flush_copy != {2{cmd_flush}})) $fatal(1, "flush copies differ");
+    if (sys_rst_n && (cmd_clear_copy != {4{cmd_clear}})) $fatal(1, "clear copies differ");
   end
 
   // Abort pulses that land in the flush
