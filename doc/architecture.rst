@@ -150,6 +150,23 @@ step's row in the slot. The step that releases the slot always waits for
 full, so the release can never precede the fill. Fully connected and
 cascaded inputs always wait for full.
 
+The post-processor publishes its output rows the same way. A pass whose
+filter group is the last of the layer (``F0 + NF = OUT_C``) and whose column
+block reaches ``OUT_W`` completes its row pair, and it carries the number of
+rows it completes (one or two, with POOL one or none) down the pixel
+pipeline beside its controls. Its last pixel queues a completion mark with
+the per-bank write counts, like a fill, and when every bank has reached
+them ``post_act_rows`` adds the rows to the slot's count in
+``tok_out_rows`` (``wf_cmd_rows``). The count is cleared with the slot's
+release and by ``cmd_clear``. The store sequencer waits only for the ticket,
+registers the count of its slot and holds each burst start until the count
+exceeds the burst's row or the slot is full. The tile's last row always waits
+for the fill, because the store's last write response completes the layer
+and its status counters must include the last pass. It releases the slot once the
+slot is full and its last read has returned. An empty store still waits for
+the fill before it completes, because a release before the fill would hand
+the slot to the next user while the post-processor still writes it.
+
 Weight slots have one producer (DMA) and one consumer (operand fetch), each
 working in program order, so a full flag suffices. Weight loads alternate
 between the two slots in a ring that continues across layers, which gives
@@ -303,7 +320,8 @@ The store sequencer of the write engine takes a record between two store
 bursts, once the reads of the previous burst have returned, and pushes its
 four words and its burst into the same buffers as the stores. A record that
 waits stops the store at its next burst boundary. A store waiting for its
-output slot sits at a burst boundary, so it never holds a record.
+output slot or for its next row sits at a burst boundary, so it never holds a
+record.
 
 Error and abort drain
 ---------------------

@@ -465,6 +465,24 @@ row and each later step for the row it reads. The last step that reads the
 slot, which releases it, waits for the whole load. Steps of a fully
 connected layer and of a CASIN layer wait for the whole slot.
 
+Output rows are stored as they complete, so that the next layer's first
+input rows reach memory before the row tile ends. A row pair of a row tile
+is complete when the pass of the last filter group of the last weight tile
+at the last column block of that pair has every word written to the
+scratchpad. A completed pair gives two stored rows, or one when the tile
+ends on a single row. With POOL it gives one pooled row, and a single last
+row gives none (floor mode). Each activation slot counts its completed
+rows, and the count is cleared when the slot is released. The store command
+of a row tile is issued right after the tile's last computation and reads
+stored row ``r`` of its slot once more than ``r`` rows have completed or the
+slot is full. The last row of the tile waits for the full slot, so the
+store's last write response, which can complete the layer, never comes
+before the tile's last pass (with POOL and an odd tile height that pass
+stores nothing). Every row ends a burst, so a store waits only between
+bursts. The store releases the slot when its last read has returned and the
+slot is full. The store fence keeps one entry per row tile store command,
+and layers with CASOUT keep their output in the slot as before.
+
 The next layer's commands, in the same job or in the next queued job, are
 issued once its descriptor has passed the check and the current layer's
 commands have all been issued, which happens while the current layer still
@@ -606,7 +624,7 @@ unit, that many rising edges after the edge that completes A.
   after its address.
 * IRQ_STATUS.JOB and JOBS_DONE change 3 cycles after the B handshake of
   the status record of the job's last layer.
-* Stores read the output slot once it is full, as before (``store_lead``).
+* Stores read each output row once it has completed (see Output rows).
 * A fully connected layer's computation is issued before its weight
   segments. A step waits for the whole segment that holds its chunk.
   Segment ``k + 2`` is loaded once the last step that reads segment ``k``
@@ -622,3 +640,27 @@ The convolution speedup estimate is ``P^2 / (mean activation terms x mean
 weight terms)`` for base precision ``P``. The model reports it beside the
 measured speedup over a bit-serial array that spends ``P^2`` cycles per
 product.
+
+Output rows
+~~~~~~~~~~~
+
+The latencies of early stores follow from the register stages of the
+post-processor, the row counts and the store sequencer, counted as in
+Loads, slots and status records and with no other access on the banks
+involved.
+
+============================================== ======
+From                                           Cycles
+============================================== ======
+Bank write of the last word of a pair-ending   3
+pass to the slot's completed-row count
+Completed-row count, or the fill for the last  2
+row, to the store's read request for that row
+(store waiting at the row's first burst)
+============================================== ======
+
+A row therefore reaches the store 5 cycles after its last word is written,
+instead of after the post-processor's last pass of the row tile. These
+latencies replace ``store_lead`` of the verification guide, which counts from
+the fill of the whole slot. An error drain, an abort and a reset clear the
+counts together with the slot tokens.

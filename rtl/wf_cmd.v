@@ -45,11 +45,13 @@ module wf_cmd (
     tok_act_full,
     tok_wgt_full,
     tok_act_rows,
+    tok_out_rows,
     dma_act_fill,
     dma_act_row,
     dma_act_release,
     dma_wgt_fill,
     post_act_fill,
+    post_act_rows,
     opf_act_release,
     opf_wgt_release,
     post_layer_done,
@@ -131,11 +133,13 @@ module wf_cmd (
   output wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
   output wire [SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   output wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_act_rows;
+  output wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_out_rows;
   input wire [SPAD_ACT_SLOTS-1:0] dma_act_fill;
   input wire [SPAD_ACT_SLOTS-1:0] dma_act_row;
   input wire [SPAD_ACT_SLOTS-1:0] dma_act_release;
   input wire [SPAD_WGT_SLOTS-1:0] dma_wgt_fill;
   input wire [SPAD_ACT_SLOTS-1:0] post_act_fill;
+  input wire [SPAD_ACT_SLOTS*POST_ROWS_W-1:0] post_act_rows;
   input wire [SPAD_ACT_SLOTS-1:0] opf_act_release;
   input wire [SPAD_WGT_SLOTS-1:0] opf_wgt_release;
   input wire post_layer_done;
@@ -386,15 +390,17 @@ module wf_cmd (
       .tok_wgt_full   (tok_wgt_full)
   );
 
-  // Landed rows of the slots
+  // Landed and stored-ready rows of the slots
   wf_cmd_rows u_rows (
       .clk            (clk),
       .rst_n          (rst_n),
       .clr            (cmd_clear),
       .dma_act_row    (dma_act_row),
+      .post_act_rows  (post_act_rows),
       .opf_act_release(opf_act_release),
       .dma_act_release(dma_act_release),
-      .tok_act_rows   (tok_act_rows)
+      .tok_act_rows   (tok_act_rows),
+      .tok_out_rows   (tok_out_rows)
   );
 
   // Pick the earliest of this cycle's errors

@@ -25,6 +25,7 @@ module wf_dma (
     dma_idle,
     tok_act_use,
     tok_act_full,
+    tok_out_rows,
     tok_wgt_full,
     dma_act_fill,
     dma_act_row,
@@ -114,6 +115,7 @@ module wf_dma (
   output wire dma_idle;
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
+  input wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_out_rows;
   input wire [SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   output wire [SPAD_ACT_SLOTS-1:0] dma_act_fill;
   output wire [SPAD_ACT_SLOTS-1:0] dma_act_row;
@@ -261,6 +263,7 @@ module wf_dma (
       .dma_wr_idle           (dma_wr_idle),
       .tok_act_use           (tok_act_use),
       .tok_act_full          (tok_act_full),
+      .tok_out_rows          (tok_out_rows),
       .dma_act_release       (dma_act_release),
       .dma_act_rd_valid      (dma_act_rd_valid),
       .dma_act_rd_bank       (dma_act_rd_bank),

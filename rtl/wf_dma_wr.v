@@ -19,6 +19,7 @@ module wf_dma_wr (
     dma_wr_idle,
     tok_act_use,
     tok_act_full,
+    tok_out_rows,
     dma_act_release,
     dma_act_rd_valid,
     dma_act_rd_bank,
@@ -62,6 +63,7 @@ module wf_dma_wr (
   output wire dma_wr_idle;
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
+  input wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_out_rows;
   output wire [SPAD_ACT_SLOTS-1:0] dma_act_release;
   output wire dma_act_rd_valid;
   output wire [2:0] dma_act_rd_bank;
@@ -149,6 +151,7 @@ module wf_dma_wr (
       .st_pop                (dma_st_ready),
       .tok_act_use           (tok_act_use),
       .tok_act_full          (tok_act_full),
+      .tok_out_rows          (tok_out_rows),
       .dma_act_release       (dma_act_release),
       .dma_act_rd_valid      (dma_act_rd_valid),
       .dma_act_rd_bank       (dma_act_rd_bank),

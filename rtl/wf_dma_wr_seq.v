@@ -13,6 +13,7 @@ module wf_dma_wr_seq (
     st_pop,
     tok_act_use,
     tok_act_full,
+    tok_out_rows,
     dma_act_release,
     dma_act_rd_valid,
     dma_act_rd_bank,
@@ -55,6 +56,7 @@ module wf_dma_wr_seq (
   output wire st_pop;
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
+  input wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_out_rows;
   output reg [SPAD_ACT_SLOTS-1:0] dma_act_release;
   output wire dma_act_rd_valid;
   output wire [2:0] dma_act_rd_bank;
@@ -98,6 +100,8 @@ module wf_dma_wr_seq (
   reg [WCMD_ROWS_W-1:0] sq_rows_m1;
   reg sq_contig;
   reg sq_empty;
+  reg [SPAD_ROWS_W-1:0] sq_ready_rows;
+  reg sq_full;
 
   // Walk counters
   reg [WCMD_WPP_W-1:0] sq_w;
@@ -125,7 +129,7 @@ module wf_dma_wr_seq (
   reg [WCMD_DATA_W-1:0] st_data;
 
   wire [SPAD_TICKET_W-1:0] sq_use = tok_act_use[sq_slot*SPAD_TICKET_W+:SPAD_TICKET_W];
-  wire sq_tok_ok = (sq_use == sq_ticket) && tok_act_full[sq_slot];
+  wire sq_tok_ok = (sq_use == sq_ticket) && (tok_act_full[sq_slot] || !sq_empty);
   wire req_fire = req_valid && spad_dma_rd_ready;
   wire req_free = !req_valid || req_fire;
   wire sq_reads_done = !req_valid && (sq_inflight == {INFL_W{1'b0}});
@@ -139,6 +143,13 @@ module wf_dma_wr_seq (
   wire page_end = (sq_soc_word[11:3] == 9'h1ff);
   wire burst_end = (sq_beat == 4'hf) || page_end || run_end;
 
+  // Read a row once the post-processor has completed it
+  // A burst never crosses a row, so the check only holds a burst start. The
+  // last row also waits for the fill, so that the tile's write responses, which
+  // complete the layer, never come before its last pass.
+  wire sq_row_ok = sq_full ||
+      (!r_last && ({{(WCMD_ROWS_W - SPAD_ROWS_W) {1'b0}}, sq_ready_rows} > sq_r));
+
   // Take a status record between store bursts, once the last store word is buffered,
   // so that its words never land inside a store burst in the data buffer
   wire st_take = st_valid && !st_busy && !cmd_flush && sq_reads_done &&
@@ -151,7 +162,7 @@ module wf_dma_wr_seq (
   // store's reads drain and the record is not starved.
   wire st_wait = st_valid && (sq_beat == 4'd0);
   wire gen = (sq_state == SQ_RUN) && !cmd_flush && wbuf_room && seq_burst_ready && req_free &&
-             !st_busy && !st_wait;
+             !st_busy && !st_wait && ((sq_beat != 4'd0) || sq_row_ok);
 
   assign wq_pop = (sq_state == SQ_IDLE) && wq_valid && !cmd_flush;
   assign st_pop = st_take;
@@ -171,6 +182,22 @@ module wf_dma_wr_seq (
   assign dma_act_rd_addr = req_addr;
 
   assign seq_idle = sq_reads_done && !st_busy;
+
+  // Sample the completed rows and fill of the store's slot
+  // Both only grow until this store releases the slot, so a value one cycle
+  // old never lets a row through early.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_ready_rows <= {SPAD_ROWS_W{1'b0}};
+      sq_full       <= 1'b0;
+    end else if (cmd_clear) begin
+      sq_ready_rows <= {SPAD_ROWS_W{1'b0}};
+      sq_full       <= 1'b0;
+    end else begin
+      sq_ready_rows <= tok_out_rows[sq_slot*SPAD_ROWS_W+:SPAD_ROWS_W];
+      sq_full       <= tok_act_full[sq_slot];
+    end
+  end
 
   // Status record words
   always @(posedge clk or negedge rst_n) begin
@@ -275,7 +302,7 @@ module wf_dma_wr_seq (
           end
         end
 
-        // Wait for the slot token
+        // Wait for the slot token, and for an empty tile also for the fill
         SQ_WAIT: if (!cmd_flush && sq_tok_ok) sq_state <= sq_empty ? SQ_QUIET : SQ_RUN;
 
         // Step through the words in SoC order
@@ -307,9 +334,9 @@ module wf_dma_wr_seq (
           end
         end
 
-        // Release the slot once its last word is back
+        // Release the slot once it is full and its last word is back
         SQ_DRAIN: begin
-          if (sq_reads_done) begin
+          if (sq_reads_done && sq_full) begin
             dma_act_release[sq_slot] <= 1'b1;
             sq_state                 <= SQ_IDLE;
           end

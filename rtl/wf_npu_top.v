@@ -123,12 +123,14 @@ module wf_npu_top (
   wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   wire [SPAD_ACT_SLOTS-1:0]               tok_act_full;
   wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0]   tok_act_rows;
+  wire [SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0]   tok_out_rows;
   wire [SPAD_ACT_SLOTS-1:0]               dma_act_row;
   wire [SPAD_WGT_SLOTS-1:0]               tok_wgt_full;
   wire [SPAD_ACT_SLOTS-1:0]               dma_act_fill;
   wire [SPAD_ACT_SLOTS-1:0]               dma_act_release;
   wire [SPAD_WGT_SLOTS-1:0]               dma_wgt_fill;
   wire [SPAD_ACT_SLOTS-1:0]               post_act_fill;
+  wire [SPAD_ACT_SLOTS*POST_ROWS_W-1:0]   post_act_rows;
   wire [SPAD_ACT_SLOTS-1:0]               opf_act_release;
   wire [SPAD_WGT_SLOTS-1:0]               opf_wgt_release;
 
@@ -294,11 +296,13 @@ module wf_npu_top (
       .tok_act_full         (tok_act_full),
       .tok_wgt_full         (tok_wgt_full),
       .tok_act_rows         (tok_act_rows),
+      .tok_out_rows         (tok_out_rows),
       .dma_act_fill         (dma_act_fill),
       .dma_act_row          (dma_act_row),
       .dma_act_release      (dma_act_release),
       .dma_wgt_fill         (dma_wgt_fill),
       .post_act_fill        (post_act_fill),
+      .post_act_rows        (post_act_rows),
       .opf_act_release      (opf_act_release),
       .opf_wgt_release      (opf_wgt_release),
       .post_layer_done      (post_layer_done),
@@ -342,6 +346,7 @@ module wf_npu_top (
       .dma_idle               (dma_idle),
       .tok_act_use            (tok_act_use),
       .tok_act_full           (tok_act_full),
+      .tok_out_rows           (tok_out_rows),
       .tok_wgt_full           (tok_wgt_full),
       .dma_act_fill           (dma_act_fill),
       .dma_act_row            (dma_act_row),
@@ -555,6 +560,7 @@ module wf_npu_top (
       .tok_act_use         (tok_act_use),
       .tok_act_full        (tok_act_full),
       .post_act_fill       (post_act_fill),
+      .post_act_rows       (post_act_rows),
       .post_layer_done     (post_layer_done),
       .post_layer_done_tag (post_layer_done_tag),
       .post_stat_wait_slot (post_stat_wait_slot)

@@ -20,6 +20,7 @@ module wf_post (
     tok_act_use,
     tok_act_full,
     post_act_fill,
+    post_act_rows,
     post_layer_done,
     post_layer_done_tag,
     post_stat_wait_slot
@@ -67,7 +68,8 @@ module wf_post (
   localparam integer CTL_SLOT_LSB = 10;
   localparam integer CTL_TAG_LSB = CTL_SLOT_LSB + PASS_OUT_SLOT_W;
   localparam integer CTL_NF_LSB = CTL_TAG_LSB + PASS_TAG_W;
-  localparam integer CTL_W = CTL_NF_LSB + PASS_NF_W;
+  localparam integer CTL_ROWS_LSB = CTL_NF_LSB + PASS_NF_W;
+  localparam integer CTL_W = CTL_ROWS_LSB + POST_ROWS_W;
   localparam integer LOC_W = BANK_W + 2 * AW;
 
   input wire clk;
@@ -89,6 +91,7 @@ module wf_post (
   input wire [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   input wire [SPAD_ACT_SLOTS-1:0] tok_act_full;
   output wire [SPAD_ACT_SLOTS-1:0] post_act_fill;
+  output wire [SPAD_ACT_SLOTS*POST_ROWS_W-1:0] post_act_rows;
   output wire post_layer_done;
   output wire [NPU_TAG_W-1:0] post_layer_done_tag;
   output wire post_stat_wait_slot;
@@ -155,15 +158,16 @@ module wf_post (
   wire [PASS_TAG_W-1:0] head_tag = head[PASS_TAG_LSB+:PASS_TAG_W];
   wire [PASS_PARAMS_W-1:0] head_params = head[PASS_PARAMS_LSB+:PASS_PARAMS_W];
 
-  // Map size, channel count and words per pixel are not needed to place a
+  wire [PASS_OUT_W_W-1:0] head_out_w = head[PASS_OUT_W_LSB+:PASS_OUT_W_W];
+  wire [PASS_OUT_C_W-1:0] head_out_c = head[PASS_OUT_C_LSB+:PASS_OUT_C_W];
+
+  // Map height and words per pixel are not needed to place a
   // pixel. Every pass checks the slot token, so the claim flag is redundant.
   /* verilator lint_off UNUSEDSIGNAL */
   wire head_unused = &{
     1'b0,
     head[PASS_OUT_WPP_LSB+:PASS_OUT_WPP_W],
-    head[PASS_OUT_W_LSB+:PASS_OUT_W_W],
     head[PASS_OUT_H_LSB+:PASS_OUT_H_W],
-    head[PASS_OUT_C_LSB+:PASS_OUT_C_W],
     head[PASS_CLAIM_LSB],
     head_level,
     slice_wr_ready,
@@ -257,6 +261,17 @@ module wf_post (
     end
   endgenerate
 
+  // Count the stored rows a pass completes
+  // A row pair is complete after the last column block of the last filter
+  // group, which only the last weight tile of the row tile holds. A pooled
+  // pair gives one row and a single pooled row gives none.
+  wire [PASS_OUT_C_W-1:0] head_f_end = head_f0 + {{(PASS_OUT_C_W - PASS_NF_W) {1'b0}}, head_nf};
+  wire [PASS_OUT_W_W:0] head_x_end = {1'b0, head_x0} + {{(PASS_OUT_W_W + 1 - PASS_NCOLS_W) {1'b0}}, head_ncols};
+  wire head_pair_done = (head_f_end == head_out_c) & (head_x_end >= {1'b0, head_out_w});
+  wire head_two_rows = (head_nrows == 2'd2);
+  wire [POST_ROWS_W-1:0] head_rows = ~head_pair_done ? {POST_ROWS_W{1'b0}} :
+      (head_pool ? {1'b0, head_two_rows} : head_nrows);
+
   // Carry the pixel controls beside the lanes
   wire [CTL_W-1:0] ctl_s0;
   wire [CTL_W-1:0] ctl_s11;
@@ -275,6 +290,7 @@ module wf_post (
   assign ctl_s0[CTL_SLOT_LSB+:PASS_OUT_SLOT_W] = head_slot;
   assign ctl_s0[CTL_TAG_LSB+:PASS_TAG_W] = head_tag;
   assign ctl_s0[CTL_NF_LSB+:PASS_NF_W] = head_nf;
+  assign ctl_s0[CTL_ROWS_LSB+:POST_ROWS_W] = head_rows;
 
   wf_post_pipe #(
       .WIDTH(CTL_W),
@@ -380,6 +396,7 @@ module wf_post (
       .out_last           (ctl_s13[CTL_LAST]),
       .out_fill           (ctl_s13[CTL_FILL]),
       .out_layer_last     (ctl_s13[CTL_LAYER_LAST]),
+      .out_rows           (ctl_s13[CTL_ROWS_LSB+:POST_ROWS_W]),
       .out_slot           (ctl_s13[CTL_SLOT_LSB+:PASS_OUT_SLOT_W]),
       .out_tag            (ctl_s13[CTL_TAG_LSB+:PASS_TAG_W]),
       .out_out16          (ctl_s13[CTL_OUT16]),
@@ -397,6 +414,7 @@ module wf_post (
       .spad_post_wr_ready (spad_post_wr_ready),
       .spad_post_wr_done  (spad_post_wr_done),
       .post_act_fill      (post_act_fill),
+      .post_act_rows      (post_act_rows),
       .post_layer_done    (post_layer_done),
       .post_layer_done_tag(post_layer_done_tag)
   );

@@ -9,6 +9,7 @@ module wf_post_out (
     out_last,
     out_fill,
     out_layer_last,
+    out_rows,
     out_slot,
     out_tag,
     out_out16,
@@ -26,6 +27,7 @@ module wf_post_out (
     spad_post_wr_ready,
     spad_post_wr_done,
     post_act_fill,
+    post_act_rows,
     post_layer_done,
     post_layer_done_tag
 );
@@ -50,7 +52,7 @@ module wf_post_out (
   localparam integer COUNT_W = $clog2(SPAD_WQ_DEPTH) + 3;
   localparam integer MARK_DEPTH = 4;
   localparam integer MARK_LEVEL_W = 3;
-  localparam integer MARK_W = BANKS * COUNT_W + PASS_OUT_SLOT_W + PASS_TAG_W + 2;
+  localparam integer MARK_W = BANKS * COUNT_W + POST_ROWS_W + PASS_OUT_SLOT_W + PASS_TAG_W + 2;
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +62,7 @@ module wf_post_out (
   input wire out_last;
   input wire out_fill;
   input wire out_layer_last;
+  input wire [POST_ROWS_W-1:0] out_rows;
   input wire [PASS_OUT_SLOT_W-1:0] out_slot;
   input wire [PASS_TAG_W-1:0] out_tag;
   input wire out_out16;
@@ -77,6 +80,7 @@ module wf_post_out (
   input wire [BANKS-1:0] spad_post_wr_ready;
   input wire [BANKS-1:0] spad_post_wr_done;
   output reg [SPAD_ACT_SLOTS-1:0] post_act_fill;
+  output reg [SPAD_ACT_SLOTS*POST_ROWS_W-1:0] post_act_rows;
   output reg post_layer_done;
   output reg [NPU_TAG_W-1:0] post_layer_done_tag;
 
@@ -104,7 +108,7 @@ module wf_post_out (
   // cycle late and the pixel that still arrives waits here. The write stage
   // takes it first when it frees, so writes keep the order and the cycles of
   // a combinational stall.
-  localparam integer SKID_W = PASS_OUT_SLOT_W + PASS_TAG_W + BANK_W + 2 * AW + 2 * DW + 6;
+  localparam integer SKID_W = POST_ROWS_W + PASS_OUT_SLOT_W + PASS_TAG_W + BANK_W + 2 * AW + 2 * DW + 6;
 
   wire [SKID_W-1:0] skid_in = {
     out_valid,
@@ -113,6 +117,7 @@ module wf_post_out (
     out_last,
     out_fill,
     out_layer_last,
+    out_rows,
     out_slot,
     out_tag,
     out_bank,
@@ -149,6 +154,7 @@ module wf_post_out (
   reg out_last_s14;
   reg out_fill_s14;
   reg out_layer_last_s14;
+  reg [POST_ROWS_W-1:0] out_rows_s14;
   reg [PASS_OUT_SLOT_W-1:0] out_slot_s14;
   reg [PASS_TAG_W-1:0] out_tag_s14;
   reg [BANK_W-1:0] out_bank_s14;
@@ -163,7 +169,7 @@ module wf_post_out (
   wire out_wait0 = out_need0_s14 & ~(|(out_bank0_hot & spad_post_wr_ready));
   wire out_wait1 = out_need1_s14 & ~(|(out_bank1_hot & spad_post_wr_ready));
 
-  wire out_mark = out_last_s14 & (out_fill_s14 | out_layer_last_s14);
+  wire out_mark = out_last_s14 & (out_fill_s14 | out_layer_last_s14 | (|out_rows_s14));
   wire mark_ready;
   wire out_hold = out_valid_s14 & (out_wait0 | out_wait1 | (out_mark & ~mark_ready));
 
@@ -178,6 +184,7 @@ module wf_post_out (
       out_last_s14       <= 1'b0;
       out_fill_s14       <= 1'b0;
       out_layer_last_s14 <= 1'b0;
+      out_rows_s14       <= {POST_ROWS_W{1'b0}};
       out_slot_s14       <= {PASS_OUT_SLOT_W{1'b0}};
       out_tag_s14        <= {PASS_TAG_W{1'b0}};
     end else if (cmd_clear) begin
@@ -186,7 +193,8 @@ module wf_post_out (
       out_need1_s14 <= 1'b0;
     end else if (out_free) begin
       {out_valid_s14, out_need0_s14, out_need1_s14, out_last_s14, out_fill_s14, out_layer_last_s14,
-       out_slot_s14, out_tag_s14} <= stage_in[SKID_W-1-:PASS_OUT_SLOT_W+PASS_TAG_W+6];
+       out_rows_s14, out_slot_s14, out_tag_s14} <=
+          stage_in[SKID_W-1-:POST_ROWS_W+PASS_OUT_SLOT_W+PASS_TAG_W+6];
     end else begin
       out_need0_s14 <= out_wait0;
       out_need1_s14 <= out_wait1;
@@ -222,6 +230,7 @@ module wf_post_out (
   wire mark_pop;
   wire [MARK_W-1:0] mark_data;
   wire [BANKS*COUNT_W-1:0] mark_target = mark_data[MARK_W-1-:BANKS*COUNT_W];
+  wire [POST_ROWS_W-1:0] mark_rows = mark_data[PASS_OUT_SLOT_W+PASS_TAG_W+2+:POST_ROWS_W];
   wire [PASS_OUT_SLOT_W-1:0] mark_slot = mark_data[PASS_TAG_W+2+:PASS_OUT_SLOT_W];
   wire [PASS_TAG_W-1:0] mark_tag = mark_data[2+:PASS_TAG_W];
   wire mark_fill = mark_data[1];
@@ -254,6 +263,9 @@ module wf_post_out (
 
   // Queue completion marks
   wire mark_push = out_retire & out_mark;
+  wire [MARK_W-1:0] mark_in = {
+    out_pushed_next, out_rows_s14, out_slot_s14, out_tag_s14, out_fill_s14, out_layer_last_s14
+  };
 
   // The FIFO ready already covers the full case
   /* verilator lint_off UNUSEDSIGNAL */
@@ -269,7 +281,7 @@ module wf_post_out (
       .clr     (cmd_clear),
       .wr_valid(mark_push),
       .wr_ready(mark_ready),
-      .wr_data ({out_pushed_next, out_slot_s14, out_tag_s14, out_fill_s14, out_layer_last_s14}),
+      .wr_data (mark_in),
       .rd_valid(mark_valid),
       .rd_ready(mark_pop),
       .rd_data (mark_data),
@@ -282,13 +294,18 @@ module wf_post_out (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       post_act_fill       <= {SPAD_ACT_SLOTS{1'b0}};
+      post_act_rows       <= {(SPAD_ACT_SLOTS * POST_ROWS_W) {1'b0}};
       post_layer_done     <= 1'b0;
       post_layer_done_tag <= {NPU_TAG_W{1'b0}};
     end else if (cmd_clear) begin
       post_act_fill   <= {SPAD_ACT_SLOTS{1'b0}};
+      post_act_rows   <= {(SPAD_ACT_SLOTS * POST_ROWS_W) {1'b0}};
       post_layer_done <= 1'b0;
     end else begin
       post_act_fill   <= (mark_pop & mark_fill) ? ({{(SPAD_ACT_SLOTS - 1) {1'b0}}, 1'b1} << mark_slot) : {SPAD_ACT_SLOTS{1'b0}};
+      post_act_rows   <= mark_pop ? ({{(SPAD_ACT_SLOTS * POST_ROWS_W - POST_ROWS_W) {1'b0}}, mark_rows}
+                                     << (mark_slot * POST_ROWS_W)) :
+                                    {(SPAD_ACT_SLOTS * POST_ROWS_W) {1'b0}};
       post_layer_done <= mark_pop & mark_layer_last;
       if (mark_pop) post_layer_done_tag <= mark_tag;
     end

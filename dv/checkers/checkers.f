@@ -12,3 +12,4 @@ dv/checkers/wf_cover.sv
 dv/checkers/wf_cmd_tok_chk.sv
 dv/checkers/wf_cmd_queue_chk.sv
 dv/checkers/wf_tenc_ser_chk.sv
+dv/checkers/wf_dma_wr_seq_chk.sv

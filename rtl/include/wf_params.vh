@@ -42,6 +42,7 @@ localparam integer SPAD_WGT_SLOT_WORDS = 2048;
 localparam integer SPAD_WGT_SLOT_SHIFT = 11;
 localparam integer SPAD_TICKET_W = 3;
 localparam integer SPAD_ROWS_W = 8;
+localparam integer POST_ROWS_W = 2;
 localparam integer SPAD_WQ_DEPTH = 4;
 
 // AXI4 master

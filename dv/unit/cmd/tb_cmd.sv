@@ -51,6 +51,7 @@ module tb_cmd;
   wire [3:0] tok_act_full;
   wire [1:0] tok_wgt_full;
   wire [31:0] tok_act_rows;
+  wire [31:0] tok_out_rows;
 
   // Engine model outputs
   logic dma_rd_ready = 1'b0;
@@ -72,6 +73,7 @@ module tb_cmd;
   logic [3:0] dma_act_release = '0;
   logic [1:0] dma_wgt_fill = '0;
   logic [3:0] post_act_fill = '0;
+  logic [7:0] post_act_rows = '0;
   logic [3:0] opf_act_release = '0;
   logic [1:0] opf_wgt_release = '0;
   logic post_layer_done = 1'b0;
@@ -169,11 +171,13 @@ module tb_cmd;
       .tok_act_full        (tok_act_full),
       .tok_wgt_full        (tok_wgt_full),
       .tok_act_rows        (tok_act_rows),
+      .tok_out_rows        (tok_out_rows),
       .dma_act_fill        (dma_act_fill),
       .dma_act_row         (dma_act_row),
       .dma_act_release     (dma_act_release),
       .dma_wgt_fill        (dma_wgt_fill),
       .post_act_fill       (post_act_fill),
+      .post_act_rows       (post_act_rows),
       .opf_act_release     (opf_act_release),
       .opf_wgt_release     (opf_wgt_release),
       .post_layer_done     (post_layer_done),
@@ -885,6 +889,22 @@ module tb_cmd;
     end
   end
 
+  // Stored-row counts follow the post-processor's increments and clear at the release
+  int mon_out[4];
+
+  always @(posedge clk) begin
+    if (!sys_rst_n || cmd_clear) foreach (mon_out[i]) mon_out[i] = 0;
+    else begin
+      foreach (mon_out[i]) begin
+        if (tok_out_rows[i*8+:8] !== 8'(mon_out[i]))
+          fail($sformatf("slot %0d stored rows %0d, increments give %0d", i, tok_out_rows[i*8+:8],
+                         mon_out[i]));
+        if (opf_act_release[i] || dma_act_release[i]) mon_out[i] = 0;
+        else mon_out[i] += int'(post_act_rows[i*2+:2]);
+      end
+    end
+  end
+
   // Reference state restarts with every clear
   always @(posedge clk) if (cmd_clear) ref_reset();
 
@@ -1184,6 +1204,12 @@ module tb_cmd;
           opf_wgt_release[wslot]   <= 1'b0;
           opf_act_release[in_slot] <= 1'b0;
           if (c[CCMD_OUT_LAST_LSB]) begin
+            repeat (rnd(0, 3)) begin
+              repeat (rnd(1, delay_max)) @(posedge clk);
+              post_act_rows[out_slot*2+:2] <= 2'(rnd(1, 2));
+              @(posedge clk);
+              post_act_rows <= '0;
+            end
             repeat (rnd(1, delay_max)) @(posedge clk);
             post_act_fill[out_slot] <= 1'b1;
             @(posedge clk);

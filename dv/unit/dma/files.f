@@ -10,3 +10,4 @@ rtl/wf_dma.v
 dv/checkers/wf_axi_chk.sv
 dv/checkers/wf_dma_chk.sv
 dv/checkers/wf_fifo_chk.sv
+dv/checkers/wf_dma_wr_seq_chk.sv

@@ -46,6 +46,7 @@ module tb_dma;
   // Tokens
   logic [SPAD_ACT_SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   logic [              SPAD_ACT_SLOTS-1:0] tok_act_full;
+  logic [  SPAD_ACT_SLOTS*SPAD_ROWS_W-1:0] tok_out_rows;
   logic [              SPAD_WGT_SLOTS-1:0] tok_wgt_full;
   logic [              SPAD_ACT_SLOTS-1:0] dma_act_fill;
   logic [              SPAD_ACT_SLOTS-1:0] dma_act_row;
@@ -134,6 +135,7 @@ module tb_dma;
       .dma_idle              (dma_idle),
       .tok_act_use           (tok_act_use),
       .tok_act_full          (tok_act_full),
+      .tok_out_rows          (tok_out_rows),
       .tok_wgt_full          (tok_wgt_full),
       .dma_act_fill          (dma_act_fill),
       .dma_act_row           (dma_act_row),
@@ -543,6 +545,12 @@ module tb_dma;
         rd_pipe_data[i]  <= rd_pipe_data[i-1];
       end
       rd_pipe_valid[0] <= dma_act_rd_valid && spad_dma_rd_ready;
+      if (dma_act_rd_valid && spad_dma_rd_ready && pace_on) begin
+        automatic int row = (int'(dma_act_rd_addr) - pace_slot * 192) / pace_rw;
+        if (!act_full[pace_slot] && row >= out_rows[pace_slot])
+          fail($sformatf("store read row %0d with %0d rows completed", row, out_rows[pace_slot]));
+        pace_reads++;
+      end
       if (dma_act_rd_valid && spad_dma_rd_ready) begin
         rd_pipe_data[0] <= act_mem[dma_act_rd_bank][dma_act_rd_addr];
         act_reads++;
@@ -560,12 +568,21 @@ module tb_dma;
   bit         act_consume[4];
   bit         wgt_consume[2];
   bit         own_req    [4];
+  bit         own_full   [4];
   logic [2:0] own_use    [4];
+  int         out_rows   [4];
+
+  // Stored-row pacing of one store under test
+  bit         pace_on = 1'b0;
+  int         pace_slot;
+  int         pace_rw;
+  int         pace_reads = 0;
 
   always_comb begin
     for (int s = 0; s < 4; s++) begin
       tok_act_use[s*3+:3] = use_cnt[s];
       tok_act_full[s]     = act_full[s];
+      tok_out_rows[s*SPAD_ROWS_W+:SPAD_ROWS_W] = SPAD_ROWS_W'(out_rows[s]);
     end
     for (int s = 0; s < 2; s++) tok_wgt_full[s] = wgt_full[s];
   end
@@ -602,6 +619,7 @@ module tb_dma;
       for (int s = 0; s < 4; s++) begin
         use_cnt[s]  <= 3'd0;
         act_full[s] <= 1'b0;
+        out_rows[s] <= 0;
       end
       for (int s = 0; s < 2; s++) wgt_full[s] <= 1'b0;
     end else begin
@@ -633,6 +651,7 @@ module tb_dma;
         if (dma_act_release[s]) begin
           if (!act_full[s]) fail($sformatf("release of empty act slot %0d", s));
           act_full[s] <= 1'b0;
+          out_rows[s] <= 0;
           use_cnt[s]  <= use_cnt[s] + 3'd1;
           act_releases[s]++;
         end
@@ -642,7 +661,7 @@ module tb_dma;
           act_consume[s] = 1'b0;
         end
         if (own_req[s]) begin
-          act_full[s] <= 1'b1;
+          act_full[s] <= own_full[s];
           use_cnt[s]  <= own_use[s];
           own_req[s] = 1'b0;
         end
@@ -912,10 +931,11 @@ module tb_dma;
   endtask
 
   // Stand in for the post-processor filling a slot for a store
-  task automatic own_slot(int slot, int ticket);
+  task automatic own_slot(int slot, int ticket, bit full = 1'b1);
     @(negedge clk);
-    own_use[slot] = ticket[2:0];
-    own_req[slot] = 1'b1;
+    own_use[slot]  = ticket[2:0];
+    own_full[slot] = full;
+    own_req[slot]  = 1'b1;
     @(negedge clk);
     @(negedge clk);
   endtask
@@ -929,6 +949,7 @@ module tb_dma;
     for (int s = 0; s < 4; s++) begin
       act_consume[s] = 1'b0;
       own_req[s]     = 1'b0;
+      own_full[s]    = 1'b1;
     end
     for (int s = 0; s < 2; s++) wgt_consume[s] = 1'b0;
     for (int i = 0; i < 16; i++) rd_err_seen[i] = 0;
@@ -1053,6 +1074,33 @@ module tb_dma;
     if (exp_soc.size() != 16) fail("store ran before its slot was filled");
     own_slot(3, 6);
     wait_drained();
+
+    // Rows are stored as the post-processor completes them
+    $display("[%0d] store paced by completed rows", cycle);
+    preload_slot(2);
+    own_slot(2, 2, 1'b0);
+    pace_slot = 2;
+    pace_rw = 2 * 2;
+    pace_reads = 0;
+    pace_on = 1'b1;
+    store_tile(9, 32'h0011_6000, 2, 2, 5, 12, 2, 32, 2);
+    for (int r = 1; r <= 5; r++) begin
+      wait_cycles(150);
+      if (pace_reads != (r - 1) * 24)
+        fail($sformatf("%0d words read with %0d rows completed, expected %0d", pace_reads, r - 1,
+                       (r - 1) * 24));
+      @(negedge clk);
+      out_rows[2] = r;
+    end
+    wait_cycles(150);
+    if (pace_reads != 4 * 24) fail("store read its last row before the fill");
+    if (act_releases[2] != 1) fail("store released its slot before the fill");
+    own_slot(2, 2, 1'b1);
+    wait_drained();
+    wait_cycles(4);
+    if (pace_reads != 5 * 24) fail("store did not read its last row after the fill");
+    if (act_releases[2] != 2) fail("paced store did not release its slot");
+    pace_on = 1'b0;
 
     // Store rate with half of the scratchpad reads refused
     $display("[%0d] store rate, 1024 words", cycle);

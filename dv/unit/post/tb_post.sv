@@ -74,6 +74,7 @@ module tb_post;
   wire [SLOTS*SPAD_TICKET_W-1:0] tok_act_use;
   wire [SLOTS-1:0] tok_act_full;
   wire [SLOTS-1:0] post_act_fill;
+  wire [SLOTS*POST_ROWS_W-1:0] post_act_rows;
   wire post_layer_done;
   wire [NPU_TAG_W-1:0] post_layer_done_tag;
   wire post_stat_wait_slot;
@@ -98,6 +99,7 @@ module tb_post;
       .tok_act_use        (tok_act_use),
       .tok_act_full       (tok_act_full),
       .post_act_fill      (post_act_fill),
+      .post_act_rows      (post_act_rows),
       .post_layer_done    (post_layer_done),
       .post_layer_done_tag(post_layer_done_tag),
       .post_stat_wait_slot(post_stat_wait_slot)
@@ -216,6 +218,9 @@ module tb_post;
   integer fill_next;
   integer fills;
   integer layer_next;
+  integer rows_next;
+  integer row_pulses;
+  integer rows_expected;
   integer layer_dones;
   integer ready_percent;
   integer done_percent;
@@ -317,6 +322,23 @@ module tb_post;
     if (field(pass, index) != 0) next_marked = pass;
   endfunction
 
+  // Stored rows a pass completes: the last column block of the last filter
+  // group completes its row pair, which pools to one row or to none
+  function automatic integer pass_rows(input integer pass);
+    pass_rows = 0;
+    if (field(pass, F_F0) + field(pass, F_NF) == field(pass, F_OUT_C) &&
+        field(pass, F_X0) + field(pass, F_NCOLS) >= field(pass, F_OUT_W))
+      pass_rows = field(pass, F_POOL) != 0 ? (field(pass, F_NROWS) == 2 ? 1 : 0) :
+          field(pass, F_NROWS);
+  endfunction
+
+  function automatic integer next_rows(input integer from);
+    integer pass;
+    next_rows = -1;
+    for (pass = from; pass < main_passes && next_rows < 0; pass = pass + 1)
+    if (pass_rows(pass) != 0) next_rows = pass;
+  endfunction
+
   task automatic check_done_through(input integer pass, input string what);
     integer bank;
     for (bank = 0; bank < BANKS; bank = bank + 1)
@@ -399,6 +421,19 @@ module tb_post;
         release_timer[slot] = 5 + rng_release % 40;
         fill_next = pass + 1;
         fills = fills + 1;
+      end
+      if (post_act_rows != 0) begin
+        pass = next_rows(rows_next);
+        if (pass < 0) fail("stored-row pulse with no row pair left");
+        slot = field(pass, F_SLOT);
+        if (post_act_rows != (pass_rows(pass) << (slot * POST_ROWS_W)))
+          fail($sformatf("stored-row pulse %b for pass %0d, slot %0d, %0d rows", post_act_rows,
+                         pass, slot, pass_rows(pass)));
+        if (pass_written[pass] != exp_count(pass))
+          fail($sformatf("stored rows for pass %0d before its writes", pass));
+        check_done_through(pass, "stored rows");
+        rows_next  = pass + 1;
+        row_pulses = row_pulses + 1;
       end
       if (post_layer_done) begin
         pass = next_marked(layer_next, F_LAYER_LAST);
@@ -484,6 +519,8 @@ module tb_post;
     fill_next = 0;
     fills = 0;
     layer_next = 0;
+    rows_next = 0;
+    row_pulses = 0;
     layer_dones = 0;
     ready_percent = 100;
     done_percent = 100;
@@ -611,6 +648,11 @@ module tb_post;
              ));
     end
     if (acks != main_passes) fail("drain acknowledge count differs from passes");
+    rows_expected = 0;
+    for (pass_index = 0; pass_index < main_passes; pass_index = pass_index + 1)
+    if (pass_rows(pass_index) != 0) rows_expected = rows_expected + 1;
+    if (row_pulses != rows_expected || rows_expected == 0)
+      fail($sformatf("%0d stored-row pulses, expected %0d", row_pulses, rows_expected));
     if (r1_checks != 1) fail("R1 pass not seen");
     if (r4_words != R4_WORDS)
       fail($sformatf("R4 layers wrote %0d words, expected %0d", r4_words, R4_WORDS));
@@ -635,8 +677,8 @@ module tb_post;
 
     $display("[%0d] %0d words checked (%0d INT16, %0d pooled, %0d with stride 2 layout)", cycle,
              written_total, int16_words, pool_words, stride2_words);
-    $display("[%0d] %0d fills, %0d layer ends, %0d slot wait cycles, %0d stalled bank cycles",
-             cycle, fills, layer_dones, wait_cycles, stall_cycles);
+    $display("[%0d] %0d fills, %0d layer ends, %0d row pairs, %0d slot wait cycles, %0d stalled bank cycles",
+             cycle, fills, layer_dones, row_pulses, wait_cycles, stall_cycles);
     $display("TEST PASSED");
     $finish;
   end
