@@ -349,9 +349,6 @@ def main():
     parser.add_argument("--sparse", default="toggle_zero50")
     parser.add_argument("--release-edges", type=int, default=3,
                         help="clock edges from rst_n rising to the end of internal reset")
-    parser.add_argument("--whole-tile", action="store_true",
-                        help="predict for the earlier command processor, which loads whole "
-                             "tiles and holds a layer for status writes")
     parser.add_argument("--speedup-cases", nargs="*",
                         default=["gesture_net", "gesture_stream", "toggle_dense",
                                  "toggle_zero50"],
@@ -372,8 +369,6 @@ def main():
     generated = os.path.join(args.out, "cases")
     print(f"generating cases into {generated}", flush=True)
     command = [sys.executable, GENERATOR, "--out", generated]
-    if args.whole_tile:
-        command.append("--whole-tile")
     result = subprocess.run(command, stdout=subprocess.DEVNULL)
     if result.returncode != 0:
         print(f"case generator exit status {result.returncode}")

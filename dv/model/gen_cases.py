@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from wf_case import (CTRL_RUN, REG_CTRL, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
                      REG_IRQ_STATUS, REG_JOBS_DONE, REG_STATUS, Case, read_map)
-from wf_cycles import DEFAULT_RULES, JobModel  # noqa: E402
+from wf_cycles import JobModel  # noqa: E402
 from wf_layer import (OP_CONV, OP_DWCONV, OP_FC, SLOT_WORDS, Layer, layer_acc,  # noqa: E402
                       run_layer)
 from wf_schedule import build_schedule  # noqa: E402
@@ -842,15 +842,8 @@ def main():
                         help="write only the small committed cases")
     parser.add_argument("--report", action="store_true",
                         help="print the predicted status of every layer")
-    parser.add_argument("--whole-tile", action="store_true",
-                        help="predict cycles for the earlier command processor, which loads "
-                             "whole tiles and holds a layer for status writes")
     parser.add_argument("names", nargs="*", help="cases to generate (default all)")
     args = parser.parse_args()
-    if args.whole_tile:
-        if args.committed or not args.out:
-            parser.error("--whole-tile writes generated cases only, give --out")
-        DEFAULT_RULES["streaming"] = False
     here = os.path.dirname(os.path.abspath(__file__))
     default = os.path.join(here, "..", "tests", "cases")
     names = args.names or sorted(CASES)

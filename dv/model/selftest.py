@@ -311,19 +311,18 @@ def test_cycle_model():
     report("a longer memory latency lengthens the layer", slow.total > record["total"],
            f"{record['total']} -> {slow.total:.0f}")
 
-    # Overlap loads and stores with compute on a layer of many row tiles
+    # Overlap the loads of a layer of many row tiles with its compute
     c = gen_cases.CASES["multi_tile_dbl"][0]()
     job = c.jobs[0]
-    whole = JobModel([job], Latencies(streaming=False)).run()[0]
-    rows = JobModel([job], Latencies(streaming=True)).run()[0]
-    report("progressive fill and row-pair stores do not lengthen a layer",
-           rows.total <= whole.total, f"{whole.total:.0f} -> {rows.total:.0f}")
+    result = JobModel([job]).run()[0]
+    report("a layer of many row tiles waits for less than a tenth of its cycles",
+           result.dma_wait < 0.1 * result.total, f"{result.dma_wait:.0f} of {result.total:.0f}")
 
 
 def test_cycle_fuzz(rng):
     print("Cycle model on random jobs")
     import gen_cases
-    from wf_cycles import JobModel, Latencies
+    from wf_cycles import JobModel
     failures = []
     trials = 100
     for trial in range(trials):
@@ -356,17 +355,14 @@ def test_cycle_fuzz(rng):
             schedules.append(build_schedule(layer, source))
         if not layers:
             continue
-        for streaming in (False, True):
-            try:
-                results = JobModel([{"desc_addr": addr, "layers": layers,
-                                     "schedules": schedules}],
-                                   Latencies(streaming=streaming)).run()
-                if any(r.total <= 0 or r.dma_wait < 0 or r.post_wait < 0 for r in results):
-                    failures.append(f"trial {trial}: negative or empty cycle count")
-            except (RecursionError, IndexError, KeyError, ValueError, TypeError) as error:
-                failures.append(f"trial {trial}, streaming {streaming}: "
-                                f"{type(error).__name__} {error}")
-    report(f"{trials} random jobs finish with sane counts, both command processors",
+        try:
+            results = JobModel([{"desc_addr": addr, "layers": layers,
+                                 "schedules": schedules}]).run()
+            if any(r.total <= 0 or r.dma_wait < 0 or r.post_wait < 0 for r in results):
+                failures.append(f"trial {trial}: negative or empty cycle count")
+        except (RecursionError, IndexError, KeyError, ValueError, TypeError) as error:
+            failures.append(f"trial {trial}: {type(error).__name__} {error}")
+    report(f"{trials} random jobs finish with sane counts",
            not failures, failures[0] if failures else "")
 
 

@@ -5,7 +5,7 @@ import os
 
 import numpy as np
 
-from wf_cycles import JobModel, default_latencies
+from wf_cycles import JobModel, Latencies
 from wf_layer import CODE_OK, OP_FC, check_layer, pack_pixels, run_layer, unpack_pixels
 from wf_schedule import build_schedule
 from wf_terms import term_counts
@@ -68,7 +68,7 @@ class Case:
         self.name = name
         self.seed = seed
         self.rng = np.random.default_rng(seed)
-        self.lat = latencies or default_latencies()
+        self.lat = latencies or Latencies()
         self.memory = {}
         self.state = {}
         self.next_free = 0x1000

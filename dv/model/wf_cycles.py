@@ -25,8 +25,6 @@ class Latencies:
     desc_pair: int = 8
     load_start: int = 36
     fc_load_start: int = 25
-    status_queue: int = 6
-    status_done: int = 78
     ar_spacing: int = 3
     read_free: int = 2
     step_lead: int = 10
@@ -39,18 +37,7 @@ class Latencies:
     post_fill: int = 5
     store_lead: int = 40
     cascade_done: int = 27
-
-    # Streaming command processor: rows land one by one, status records queue
-    streaming: bool = True
     entry_free: int = 3
-
-
-# Rules every model instance starts from, switched by the case generator
-DEFAULT_RULES = {}
-
-
-def default_latencies():
-    return Latencies(**DEFAULT_RULES)
 
 
 @dataclass
@@ -241,7 +228,7 @@ class JobModel:
     """Predict per-layer cycles of the jobs of one case, all pushed at once."""
 
     def __init__(self, jobs, lat=None):
-        self.lat = lat or default_latencies()
+        self.lat = lat or Latencies()
         self.layers = []
         self.job_of = []
         self.first_in_job = []
@@ -327,7 +314,7 @@ class JobModel:
                 loads[0] = shared
 
             # Read the first weight tile ahead of the first input rows
-            if self.lat.streaming and i == 0:
+            if i == 0:
                 g_lo, g_hi = weight_tiles[0]
                 loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
                                              (g_hi - g_lo) * gw, body)
@@ -349,7 +336,7 @@ class JobModel:
 
             # Run the passes of every weight tile
             last_unit = None
-            streaming = self.lat.streaming and in_item is not None and bool(in_item.runs)
+            streaming = in_item is not None and bool(in_item.runs)
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
                     loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
@@ -376,11 +363,13 @@ class JobModel:
                             unit.release = self._slot_gate(layer.out_slot(i))
                     last_unit = unit
 
+                # Release the weight slot after the tile's last pass
+                if not single or i == len(row_tiles) - 1:
+                    self.ring_release[w_slot] = ("unit", last_unit.index)
+
             # The slot is released by its last step, which waits for the whole load
             if streaming:
                 last_unit.reads.append(in_item)
-                if not single or i == len(row_tiles) - 1:
-                    self.ring_release[w_slot] = ("unit", last_unit.index)
 
             self.slot_release[in_slot] = ("unit", last_unit.index)
 
@@ -549,11 +538,9 @@ class JobModel:
         if layer.casout and m + 1 < len(self.layers):
             t = max(t, self._check(m + 1) + setup)
 
-        # Wait for a free layer entry: layer m - 2 completed, and its status
-        # write answered unless status records are queued
+        # Wait for the layer entry that layer m - 2 frees when it completes
         if m >= 2:
-            hold = lat.entry_free if lat.streaming else lat.status_done
-            t = max(t, self._completion(m - 2) + hold)
+            t = max(t, self._completion(m - 2) + lat.entry_free)
         self.issue_time[m] = t
         return t
 
@@ -669,10 +656,6 @@ class JobModel:
                 return
             lat = self.lat
             ready = self.fill_time[store.fill_unit] + lat.store_lead
-
-            # Hold the store until the previous layer's status write is queued
-            if store.layer >= 1 and not lat.streaming:
-                ready = max(ready, self._completion(store.layer - 1) + lat.status_queue)
             last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
