@@ -62,15 +62,18 @@ layer of a job that finds the block idle.
   while the previous job is still running.
 * A layer's commands are issued once its descriptor is checked, and a CASOUT
   layer also waits for the next descriptor. The command processor tracks two
-  layers, so layer n is also held until the status write of layer n - 2 has
-  its response. Layer n can therefore load and compute while layer n - 1 is
-  still storing.
-* The first store of layer n is held until the status write of layer n - 1
-  is queued, which keeps the status records in layer order.
+  layers, so layer n is also held until ``entry_free`` cycles after layer
+  n - 2 completes. Layer n can therefore load and compute while layer n - 1
+  is still storing.
 * The read engine executes descriptor fetches and loads in command order,
-  so a load that waits for a slot or a fence holds every later read. For
-  each row tile the input rows are read first, then each weight tile ahead
-  of its passes. A layer with one weight tile loads its weights once.
+  so a load that waits for a slot or a fence holds every later read. The
+  first row tile of a layer reads its first weight tile and then its input
+  rows. Every later row tile reads its input rows, then each weight tile
+  ahead of its passes. A layer with one weight tile loads its weights once.
+* A step waits for the input row it reads, ``step_lead`` cycles after that
+  row's last beat. Only the step that releases the slot waits for the whole
+  load. Steps of a fully connected or CASIN layer wait for their whole
+  input.
 * A fully connected layer loads its input vector, then streams its weight
   array in segments of 2,048 words (16 KiB) from W_ADDR, alternating between
   the two weight slots. A step waits for the segment that holds the last
@@ -86,35 +89,26 @@ layer of a job that finds the block idle.
 * The last step that reads a slot, activation or weight, releases it. The
   operand fetch requests that step's last read two steps ahead of it, and a
   load that waits for the slot presents its first read address 7 cycles
-  after that request. The first pass of a row tile waits until its output
-  slot has been stored. A load also waits for the write responses of earlier
+  after that request. A load also waits for the write responses of earlier
   stores that overlap it.
+* The post-processor writes a row tile's first pass only once the earlier
+  user of its output slot has released it (``post_slot`` cycles after the
+  release). Steps do not wait for the output slot, but the last step of the
+  next pass waits for the acknowledge, and that part of its wait counts as
+  DMA_WAIT.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
   and issues a burst's address once the burst is buffered. The testbench
   memory answers a write burst one latency after its address, and never
   before its last beat.
 * A layer completes at its last write response, or with CASOUT once its
-  output is in the slot. Status record writes are left out of the write
-  channel because they are only 4 beats, and only their two effects on the
-  next layers are modelled.
+  output is in the slot. Status records are queued, so they hold no later
+  layer, and their 4-beat writes are left out of the write channel.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
 no step ran, and as POST_WAIT when the last step of a pass waited for an
 acknowledge. For a layer's first step the count starts ``wait_origin``
 cycles after the layer's commands are issued, so a load held by a slot or a
 fence counts, but the previous layer's steps do not.
-
-By default the model follows the streaming command processor of the
-specification, which changes four of the rules above. A step waits for the
-input row it reads, ``step_lead`` cycles after that row's last beat, and
-only the step that releases the slot waits for the whole load. The first
-row tile of every layer reads its first weight tile ahead of its input
-rows. Layer n waits only until 3 cycles after layer n - 2 completes,
-because status records are queued, and stores are no longer held behind the
-previous layer's status write. Stores still wait for a full output slot.
-For a design with the earlier command processor, which loads whole tiles
-and holds a layer for the status writes, give ``--whole-tile`` to
-``gen_cases.py`` or ``targets.py``.
 
 The latencies below are the values the model uses. The specification's
 performance model section refers to this table. The values were measured
@@ -124,9 +118,6 @@ records, except the three release values and ``entry_free``, which the
 specification derives from the pipeline. The path from the last load beat
 to the first store beat cannot be split at the ports, so only the sum of
 ``step_lead`` and the post-processor values is fixed by the traces.
-``status_done`` is 77 to 78 cycles on layers 2 to 5 of ``chain6_1x1``, where
-nothing else holds the loads, and ``status_queue`` rests on the one store of
-that job that was held.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -145,10 +136,6 @@ desc_pair       8      the same for a CASOUT layer, whose check needs the next
 load_start      36     last descriptor beat to the layer's first load address
                        (with CASOUT, the last beat of the next descriptor)
 fc_load_start   25     the same for a fully connected layer
-status_done     78     completion of layer n - 2 to the first load address of
-                       layer n
-status_queue    6      completion of layer n - 1 to the first scratchpad read of
-                       a held store of layer n
 ar_spacing      3      cycles between read addresses
 read_free       2      read beat to its buffer entry being free
 step_lead       10     last beat of a tile's loads to its first step
@@ -165,7 +152,9 @@ post_fill       5      acknowledge of a row tile's last pass to slot full
 store_lead      40     slot full to the store's first scratchpad read
 cascade_done    27     CASOUT slot full to layer completion
 entry_free      3      completion of layer n - 2 to the command issue of
-                       layer n, streaming command processor only
+                       layer n
+post_slot       2      output slot release to the post-processor's first write
+                       into it, assumed (not measured or derived)
 =============== ====== ===========================================================
 
 The model also reports three figures per layer. The speedup estimate is

@@ -38,6 +38,7 @@ class Latencies:
     store_lead: int = 40
     cascade_done: int = 27
     entry_free: int = 3
+    post_slot: int = 2
 
 
 @dataclass
@@ -448,6 +449,8 @@ class JobModel:
         self.store_cursor = 0
         self.post_free = 0.0
         self.acks = []
+        self.post_gate = []
+        self.slot_wait = (0.0, 0.0)
         self.prev_end = 0.0
         self.layer_start = {}
         self.issue_time = {}
@@ -468,6 +471,15 @@ class JobModel:
             self._advance_units(target)
             unit = self.units[target]
             return self._release(unit)
+        self._advance_store(target)
+        return target.release
+
+    def _slot_free(self, event):
+        """Return the cycle in which a slot's earlier user releases it."""
+        kind, target = event
+        if kind == "unit":
+            self._advance_units(target)
+            return self._release(self.units[target]) - self.lat.release_address
         self._advance_store(target)
         return target.release
 
@@ -593,7 +605,7 @@ class JobModel:
             m = unit.layer
             first_of_layer = unit.index == self.layer_units[m][0]
 
-            # Wait for operands, cascaded input and a free output slot
+            # Wait for operands and cascaded input
             data_ready = 0.0
             for item in unit.reads:
                 self._advance_reads(item)
@@ -601,11 +613,9 @@ class JobModel:
             if unit.cascade_from >= 0:
                 _, producer_end = self.layer_units[unit.cascade_from]
                 data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.step_lead)
-            for event in unit.release:
-                if event is not None:
-                    data_ready = max(data_ready, self._event(event) + lat.step_lead)
             if first_of_layer:
                 data_ready = max(data_ready, self._issue(m) + lat.step_lead)
+            self.post_gate.extend(event for event in unit.release if event is not None)
             free = self.prev_end
             begin = max(free, data_ready)
             counted_from = free
@@ -633,7 +643,12 @@ class JobModel:
             last_begin = body_end
             if unit.pass_end and self.acks:
                 last_begin = max(body_end, self.acks[-1])
-            self.result[m].post_wait += last_begin - body_end
+
+            # Count the part of the hold in which the post-processor waited for its slot
+            slot_lo, slot_hi = self.slot_wait
+            slot_part = max(0.0, min(last_begin, slot_hi) - max(body_end, slot_lo))
+            self.result[m].dma_wait += slot_part
+            self.result[m].post_wait += last_begin - body_end - slot_part
             unit.body_end = body_end
             unit.end = last_begin + unit.last
             self.prev_end = unit.end
@@ -642,7 +657,15 @@ class JobModel:
             if unit.pass_end:
                 drain_valid = unit.end - 1 + lat.drain
                 cycles = unit.pixels * (2 if unit.out16 else 1)
-                ack = max(drain_valid, self.post_free) + cycles + lat.post_ack
+                post_begin = max(drain_valid, self.post_free)
+
+                # Write the output slot only once its earlier user has released it
+                slot_free = post_begin
+                for event in self.post_gate:
+                    slot_free = max(slot_free, self._slot_free(event) + lat.post_slot)
+                self.post_gate = []
+                self.slot_wait = (post_begin, slot_free)
+                ack = slot_free + cycles + lat.post_ack
                 self.post_free = ack
                 self.acks.append(ack)
                 self.fill_time[unit.index] = ack + lat.post_fill
