@@ -114,10 +114,15 @@ The latencies below are the values the model uses. The specification's
 performance model section refers to this table. The values were measured
 at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
 from the cycles in ``reads.log`` and ``writes.log`` and from the status
-records, except the three release values and ``entry_free``, which the
-specification derives from the pipeline. The path from the last load beat
-to the first store beat cannot be split at the ports, so only the sum of
-``step_lead`` and the post-processor values is fixed by the traces.
+records, on the design that loaded whole tiles. The specification derives
+``step_lead``, ``drain``, ``post_ack``, ``post_fill``, the three release
+values, ``entry_free``, ``cascade_done`` and ``cascade_lead`` from the
+pipeline (``cascade_lead`` is its cascade lead plus one operand read). The
+path from the last load beat to the first store beat cannot be split at
+the ports, so the traces fix only the sum of the values along it (45 cycles
+from an acknowledge to the store's first read). ``store_lead`` is that sum
+less ``post_fill``, because the specification's own store lead ends at the
+read request and leaves the write buffer out. ``post_slot`` is assumed.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -148,9 +153,11 @@ release_read    4      releasing step's last read request to its first
 release_ahead   2      steps by which that read request leads the step
 release_address 7      that read request to the first address of a load
                        waiting for the slot
-post_fill       5      acknowledge of a row tile's last pass to slot full
-store_lead      40     slot full to the store's first scratchpad read
-cascade_done    27     CASOUT slot full to layer completion
+post_fill       18     acknowledge of a row tile's last pass to slot full
+store_lead      27     slot full to the store's first scratchpad read in the
+                       model's write channel
+cascade_done    0      CASOUT slot full to layer completion
+cascade_lead    5      CASOUT slot full to the first step of the CASIN layer
 entry_free      3      completion of layer n - 2 to the command issue of
                        layer n
 post_slot       2      output slot release to the post-processor's first write

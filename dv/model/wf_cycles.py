@@ -34,9 +34,10 @@ class Latencies:
     release_read: int = 4
     release_ahead: int = 2
     release_address: int = 7
-    post_fill: int = 5
-    store_lead: int = 40
-    cascade_done: int = 27
+    post_fill: int = 18
+    store_lead: int = 27
+    cascade_done: int = 0
+    cascade_lead: int = 5
     entry_free: int = 3
     post_slot: int = 2
 
@@ -612,7 +613,7 @@ class JobModel:
                 data_ready = max(data_ready, item.done + lat.step_lead)
             if unit.cascade_from >= 0:
                 _, producer_end = self.layer_units[unit.cascade_from]
-                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.step_lead)
+                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.cascade_lead)
             if first_of_layer:
                 data_ready = max(data_ready, self._issue(m) + lat.step_lead)
             self.post_gate.extend(event for event in unit.release if event is not None)
