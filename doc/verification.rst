@@ -182,18 +182,20 @@ Where the model is not exact
   4 cycles to two steps ahead of it, depending on room in the operand
   buffer, and the model takes two steps. Taking 4 cycles instead changes no
   modelled TOTAL of the case list by more than 2.3%.
-* The design counts DMA_WAIT on chained layers close to the model
-  (``chain6_1x1`` layers 1 to 5: 189 to 198 cycles against 214) but much
-  less on fully connected layers with 5 or more weight segments (below), so
-  predicted DMA_WAIT is printed but not judged.
-* The design starts the computation of a fully connected layer with S
-  weight segments only after S - 4 of its loads, the input vector first,
-  have landed, and a layer with eight or more segments never completes
-  (``fc_eight_segments``). This was found from the read traces of single
-  fully connected layers with 3 to 9 segments. It costs time only from
-  seven segments on, where the computation also waits for segment 1. The
-  model follows the specification's stream, so ``fc_limit_chunks`` (seven
-  segments) runs 9.6% longer than predicted.
+* The design starts small layers earlier than the model. On the 1x1
+  layers of ``chain6_1x1`` and on ``r1_requant`` it is 10 to 21 cycles
+  shorter (4.3% to 6.0%). The read trace of ``r1_requant`` shows the first
+  weight address 11 cycles earlier than ``load_start`` gives, and its
+  stores answered 19 cycles earlier. ``load_start`` and the store path
+  after the store's first read are port measurements of the design that
+  loaded whole tiles, and the specification gives no pipeline values for
+  them yet.
+* The third layer of ``chain3_fence`` reads the second layer's output. The
+  design presents its first read address 7 cycles after the last write beat
+  of the store it overlaps, before that store's response can arrive, while
+  the model waits for the response as the specification requires. The
+  testbench memory commits a burst at its last beat, so the output stays
+  exact and no check fails. The layer runs 4.5% shorter than predicted.
 
 Gesture network
 ~~~~~~~~~~~~~~~
@@ -480,62 +482,59 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The last run of ``make targets`` was made on the design with the earlier
-command processor, predicted with the rules that ``--whole-tile`` selects.
-It covered 48 cases with 124 layers that have a model TOTAL and 107 conv
-layers.
+The last run of ``make targets`` was made on the design with the
+streaming command processor. It covered 48 cases with 124 layers that have a
+model TOTAL and 107 conv layers. The figures below judge that run against
+the model as it stands (the cases regenerated, the runs reused).
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   missed      47 of 48 cases, ``fc_eight_segments`` never
-                               completes
-Layer cycles       missed      3 of 124 layers over: ``fc_eight_segments``
-                               (no record), ``fc_limit_chunks`` 9.6%,
-                               ``gesture_net`` seed 2 layer 0.3 3.1%
-DMA stalls         missed      98 of 107 conv layers over, worst 73.1%
-                               (``chain6_1x1`` layer 0.4), 8.0% of all
+Bit-exact output   met         48 of 48 cases
+Layer cycles       missed      10 of 124 layers over, worst 6.0%
+                               (``chain6_1x1`` layer 0.0)
+DMA stalls         missed      69 of 107 conv layers over, worst 72.2%
+                               (``chain6_1x1`` layer 0.4), 3.5% of all
                                conv cycles
-PE toggles         met         59.2% (261,929,712 against 442,511,261)
+PE toggles         met         59.2% (261,930,334 against 442,512,865)
 ================== =========== ============================================
 
-The two fully connected misses come from the design's weight stream, which
-does not follow the specification (see the cycle model's limits above).
-Every other layer is within 3.0% of the model, and the 1x1 layers of
-``chain6_1x1`` within 2.5%. The pointwise layer pw4 of the gesture network,
-which reads dw3's map from the slot, runs 9 to 12 cycles longer than the
-model in every instance, so one of the cascade latencies is short.
+The layers over 3% are the six layers of ``chain6_1x1``, ``r1_requant``
+(-4.3%) and the third layer of ``chain3_fence`` (-4.5%), explained in the
+model's limits above, and ``corner_min_values`` layer 0.2 (+4.7%) and
+``desc_errors`` layer 36.0 (+3.2%), which are not yet explained. Every fully
+connected layer is within 1.0%, and ``fc_eight_segments`` now completes
+(20,916 cycles against 20,852). The gesture network layers are within 2.7%.
 
-The DMA_WAIT shares agree with the model's own prediction within one point
-on most conv layers, and within 8 points on the chained layers of
-``chain6_1x1`` (about 70% against 77%). Most
-of the stall is the first input load of a small layer, which no compute can
-hide at latency 40, and the wait of a chained layer for its predecessor's
-stores. Only the large layers stay near the limit (``multi_tile_dbl`` 1.7%,
-``toggle_dense`` 5.7%), and the stored pointwise layer
-``r8_store_bound_1x1`` waits 11.6% for its output slot as design review R8
-predicted. In ``gesture_stream`` conv1 waits 5.5% to 8.0% for its input
-frame, conv2 0.4% and pw4 7.1% to 8.1%.
+The measured DMA_WAIT shares agree with the model's within about one point
+on most conv layers. Of the 59 conv layers with 2,000 or more STEPPING
+cycles, 35 are over 5% and together they wait 3.3% of their cycles. Most of
+them are 12x12 layers of the error and abort cases at 6.0% to 6.6%, and the
+single-layer cases whose first input load no compute can hide at latency 40
+(``conv3x3_s2_pad1_int8`` 15.6%). The 12 conv layers of ``gesture_stream``
+wait 0.5% of their cycles, conv1 1.4% in the first frame and 0% after it,
+conv2 0.4% and pw4 7.7% to 8.1%. The 36 smaller conv layers wait 12.9%, with
+the chained 1x1 layers of ``chain6_1x1`` at 69% to 72%.
 
 The speedup table shows the measured speedup between 4.06 and 5.92 on every
 INT8 layer, against estimates of 8.3 to 29.4. ``toggle_dense`` and
-``toggle_zero50`` both measure 4.06 (39,550 and 39,541 cycles) although the
-estimate doubles from 8.28 to 16.59, and their lane utilization is 47.0% and
-23.5%. conv1 of the gesture network, with 2 input channels, uses 2.6% of its
-lane cycles and dw3 0.8%. The architecture guide explains the gap.
+``toggle_zero50`` both measure 4.06 although the estimate doubles from 8.28
+to 16.59, and their lane utilization is 47.0% and 23.5%. conv1 of the
+gesture network, with 2 input channels, uses 2.6% of its lane cycles and dw3
+0.8%. The architecture guide explains the gap.
 
 The toggle ratio is dominated by the histogram, as shown below.
 
 ========================== ============= ============= =======
 Register                   Dense         50% zero      Ratio
 ========================== ============= ============= =======
-``wf_hist.hist_plane_s2``  344,550,752   205,701,496   59.7%
+``wf_hist.hist_plane_s2``  344,552,214   205,701,992   59.7%
 ``wf_pe.pe_exp_s1``        64,409,497    32,830,917    51.0%
-``wf_pe.pe_valid_s1``      10,118,480    5,012,982     49.5%
+``wf_pe.pe_valid_s1``      10,118,510    5,012,996     49.5%
 ``wf_pe.pe_sign_s1``       9,683,139     4,945,029     51.1%
 ``wf_addtree`` registers   10,890,839    10,661,428    97.9%
 ``wf_pe`` accumulators     2,849,632     2,768,232     97.1%
-``wf_hist.hist_any_s2``    8,922         9,628         107.9%
+``wf_hist.hist_any_s2``    9,034         9,740         107.8%
 ========================== ============= ============= =======
 
 Formal proofs
