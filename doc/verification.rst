@@ -180,8 +180,9 @@ Where the model is not exact
 * Status record writes are not placed on the modelled write channel.
 * The specification lets the releasing step's last read come anywhere from
   4 cycles to two steps ahead of it, depending on room in the operand
-  buffer, and the model takes two steps. Taking 4 cycles instead changes no
-  modelled TOTAL of the case list by more than 2.3%.
+  buffer, and the model takes two steps. Taking 4 cycles instead changes
+  modelled TOTAL by up to 4.2% (``corner_min_values`` layer 0.2, where the
+  design is 4.7% longer than the model and 0.4% longer with 4 cycles).
 * The design starts small layers earlier than the model. On the 1x1
   layers of ``chain6_1x1`` and on ``r1_requant`` it is 10 to 21 cycles
   shorter (4.3% to 6.0%). The read trace of ``r1_requant`` shows the first
@@ -501,8 +502,9 @@ PE toggles         met         59.2% (261,930,334 against 442,512,865)
 
 The layers over 3% are the six layers of ``chain6_1x1``, ``r1_requant``
 (-4.3%) and the third layer of ``chain3_fence`` (-4.5%), explained in the
-model's limits above, and ``corner_min_values`` layer 0.2 (+4.7%) and
-``desc_errors`` layer 36.0 (+3.2%), which are not yet explained. Every fully
+model's limits above, ``corner_min_values`` layer 0.2 (+4.7%), which
+the release lead explains, and ``desc_errors`` layer 36.0 (+3.2%), which is
+not yet explained. Every fully
 connected layer is within 1.0%, and ``fc_eight_segments`` now completes
 (20,916 cycles against 20,852). The gesture network layers are within 2.7%.
 
