@@ -63,15 +63,18 @@ layer of a job that finds the block idle.
   while the previous job is still running.
 * A layer's commands are issued once its descriptor is checked, and a CASOUT
   layer also waits for the next descriptor. The command processor tracks two
-  layers, so layer n is also held until the status write of layer n - 2 has
-  its response. Layer n can therefore load and compute while layer n - 1 is
-  still storing.
-* The first store of layer n is held until the status write of layer n - 1
-  is queued, which keeps the status records in layer order.
+  layers, so layer n is also held until ``entry_free`` cycles after layer
+  n - 2 completes. Layer n can therefore load and compute while layer n - 1
+  is still storing.
 * The read engine executes descriptor fetches and loads in command order,
-  so a load that waits for a slot or a fence holds every later read. For
-  each row tile the input rows are read first, then each weight tile ahead
-  of its passes. A layer with one weight tile loads its weights once.
+  so a load that waits for a slot or a fence holds every later read. The
+  first row tile of a layer reads its first weight tile and then its input
+  rows. Every later row tile reads its input rows, then each weight tile
+  ahead of its passes. A layer with one weight tile loads its weights once.
+* A step waits for the input row it reads, ``step_lead`` cycles after that
+  row's last beat. Only the step that releases the slot waits for the whole
+  load. Steps of a fully connected or CASIN layer wait for their whole
+  input.
 * A fully connected layer loads its input vector, then streams its weight
   array in segments of 2,048 words (16 KiB) from W_ADDR, alternating between
   the two weight slots. A step waits for the segment that holds the last
@@ -85,19 +88,22 @@ layer of a job that finds the block idle.
   pass is acknowledged. The post-processor acknowledges a pass once it has
   processed it, at one cycle per valid output pixel (two with OUT16).
 * The last step that reads a slot, activation or weight, releases it. The
-  operand fetch requests that step's last read up to two steps ahead of it,
-  and a load that waits for the slot presents its first read address
-  ``release_address`` cycles after that request. The first pass of a row tile waits until its output
-  slot has been stored. A load also waits for the write responses of earlier
+  operand fetch requests that step's last read two steps ahead of it, and a
+  load that waits for the slot presents its first read address 7 cycles
+  after that request. A load also waits for the write responses of earlier
   stores that overlap it.
+* The post-processor writes a row tile's first pass only once the earlier
+  user of its output slot has released it (``post_slot`` cycles after the
+  release). Steps do not wait for the output slot, but the last step of the
+  next pass waits for the acknowledge, and that part of its wait counts as
+  DMA_WAIT.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
   and issues a burst's address once the burst is buffered. The testbench
   memory answers a write burst one latency after its address, and never
   before its last beat.
 * A layer completes at its last write response, or with CASOUT once its
-  output is in the slot. Status record writes are left out of the write
-  channel because they are only 4 beats, and only their two effects on the
-  next layers are modelled.
+  output is in the slot. Status records are queued, so they hold no later
+  layer, and their 4-beat writes are left out of the write channel.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
 no step ran, and as POST_WAIT when the last step of a pass waited for an
@@ -105,29 +111,19 @@ acknowledge. For a layer's first step the count starts ``wait_origin``
 cycles after the layer's commands are issued, so a load held by a slot or a
 fence counts, but the previous layer's steps do not.
 
-By default the model follows the streaming command processor of the
-specification, which changes four of the rules above. A step waits for the
-input row it reads, ``row_land + read_planes + read_step`` cycles after
-that row's last beat, and only the step that releases the slot waits for
-the whole load. The first row tile of every layer reads its first weight
-tile ahead of its input rows. Layer n waits only until ``entry_free`` cycles after layer
-n - 2 completes, because status records are queued, and stores are no
-longer held behind the previous layer's status write. Stores still wait for
-a full output slot.
-For a design with the earlier command processor, which loads whole tiles
-and holds a layer for the status writes, give ``--whole-tile`` to
-``gen_cases.py`` or ``targets.py``.
-
-The model takes the latencies of the pipeline from the Performance model
-section of the specification. The values below are the ones the
-specification does not state yet. They were measured at the AXI ports with a
-memory that keeps every ready high (``axi 40 100 1``), from the cycles in
-``reads.log`` and ``writes.log`` and from the status records.
-``status_done``, ``status_queue`` and ``wait_origin`` apply only to the
-earlier command processor (``--whole-tile``). ``status_done`` is 77 to 78
-cycles on layers 2 to 5 of ``chain6_1x1``, where nothing else holds the
-loads, and ``status_queue`` rests on the one store of that job that was
-held.
+The latencies below are the values the model uses. The specification's
+performance model section refers to this table. The values were measured
+at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
+from the cycles in ``reads.log`` and ``writes.log`` and from the status
+records, on the design that loaded whole tiles. The specification derives
+``step_lead``, ``drain``, ``post_ack``, ``post_fill``, the three release
+values, ``entry_free``, ``cascade_done`` and ``cascade_lead`` from the
+pipeline (``cascade_lead`` is its cascade lead plus one operand read). The
+path from the last load beat to the first store beat cannot be split at
+the ports, so the traces fix only the sum of the values along it (45 cycles
+from an acknowledge to the store's first read). ``store_lead`` is that sum
+less ``post_fill``, because the specification's own store lead ends at the
+read request and leaves the write buffer out. ``post_slot`` is assumed.
 
 =============== ====== ===========================================================
 Parameter       Value  Meaning
@@ -144,13 +140,26 @@ desc_pair       8      the same for a CASOUT layer, whose check needs the next
 load_start      36     last descriptor beat to the layer's first load address
                        (with CASOUT, the last beat of the next descriptor)
 fc_load_start   25     the same for a fully connected layer
-status_done     78     completion of layer n - 2 to the first load address of
-                       layer n
-status_queue    6      completion of layer n - 1 to the first scratchpad read of
-                       a held store of layer n
+ar_spacing      3      cycles between read addresses
 read_free       2      read beat to its buffer entry being free
 wait_origin     6      command issue of a layer to the start of its DMA_WAIT
                        count
+drain           5      last cycle of a pass to drain valid
+post_ack        1      last pixel of a pass to its acknowledge
+release_read    4      releasing step's last read request to its first
+                       cycle, at least
+release_ahead   2      steps by which that read request leads the step
+release_address 7      that read request to the first address of a load
+                       waiting for the slot
+post_fill       18     acknowledge of a row tile's last pass to slot full
+store_lead      27     slot full to the store's first scratchpad read in the
+                       model's write channel
+cascade_done    0      CASOUT slot full to layer completion
+cascade_lead    5      CASOUT slot full to the first step of the CASIN layer
+entry_free      3      completion of layer n - 2 to the command issue of
+                       layer n
+post_slot       2      output slot release to the post-processor's first write
+                       into it, assumed (not measured or derived)
 =============== ====== ===========================================================
 
 The model also reports three figures per layer. The speedup estimate is
@@ -169,20 +178,23 @@ Where the model is not exact
 * Status record writes are not placed on the modelled write channel.
 * The specification lets the releasing step's last read come anywhere from
   4 cycles to two steps ahead of it, depending on room in the operand
-  buffer, and the model takes two steps. Taking 4 cycles instead changes no
-  modelled TOTAL of the case list by more than 2.3%.
-* The design counts DMA_WAIT on chained layers close to the model
-  (``chain6_1x1`` layers 1 to 5: 189 to 198 cycles against 214) but much
-  less on fully connected layers with 5 or more weight segments (below), so
-  predicted DMA_WAIT is printed but not judged.
-* The design starts the computation of a fully connected layer with S
-  weight segments only after S - 4 of its loads, the input vector first,
-  have landed, and a layer with eight or more segments never completes
-  (``fc_eight_segments``). This was found from the read traces of single
-  fully connected layers with 3 to 9 segments. It costs time only from
-  seven segments on, where the computation also waits for segment 1. The
-  model follows the specification's stream, so ``fc_limit_chunks`` (seven
-  segments) runs 9.6% longer than predicted.
+  buffer, and the model takes two steps. Taking 4 cycles instead changes
+  modelled TOTAL by up to 4.2% (``corner_min_values`` layer 0.2, where the
+  design is 4.7% longer than the model and 0.4% longer with 4 cycles).
+* The design starts small layers earlier than the model. On the 1x1
+  layers of ``chain6_1x1`` and on ``r1_requant`` it is 10 to 21 cycles
+  shorter (4.3% to 6.0%). The read trace of ``r1_requant`` shows the first
+  weight address 11 cycles earlier than ``load_start`` gives, and its
+  stores answered 19 cycles earlier. ``load_start`` and the store path
+  after the store's first read are port measurements of the design that
+  loaded whole tiles, and the specification gives no pipeline values for
+  them yet.
+* The third layer of ``chain3_fence`` reads the second layer's output. The
+  design presents its first read address 7 cycles after the last write beat
+  of the store it overlaps, before that store's response can arrive, while
+  the model waits for the response as the specification requires. The
+  testbench memory commits a burst at its last beat, so the output stays
+  exact and no check fails. The layer runs 4.5% shorter than predicted.
 
 Gesture network
 ~~~~~~~~~~~~~~~
@@ -602,62 +614,60 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The last run of ``make targets`` was made on the design with the earlier
-command processor, predicted with the rules that ``--whole-tile`` selects.
-It covered 48 cases with 124 layers that have a model TOTAL and 107 conv
-layers.
+The last run of ``make targets`` was made on the design with the
+streaming command processor. It covered 48 cases with 124 layers that have a
+model TOTAL and 107 conv layers. The figures below judge that run against
+the model as it stands (the cases regenerated, the runs reused).
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   missed      47 of 48 cases, ``fc_eight_segments`` never
-                               completes
-Layer cycles       missed      3 of 124 layers over: ``fc_eight_segments``
-                               (no record), ``fc_limit_chunks`` 9.6%,
-                               ``gesture_net`` seed 2 layer 0.3 3.1%
-DMA stalls         missed      98 of 107 conv layers over, worst 73.1%
-                               (``chain6_1x1`` layer 0.4), 8.0% of all
+Bit-exact output   met         48 of 48 cases
+Layer cycles       missed      10 of 124 layers over, worst 6.0%
+                               (``chain6_1x1`` layer 0.0)
+DMA stalls         missed      69 of 107 conv layers over, worst 72.2%
+                               (``chain6_1x1`` layer 0.4), 3.5% of all
                                conv cycles
-PE toggles         met         59.2% (261,929,712 against 442,511,261)
+PE toggles         met         59.2% (261,930,334 against 442,512,865)
 ================== =========== ============================================
 
-The two fully connected misses come from the design's weight stream, which
-does not follow the specification (see the cycle model's limits above).
-Every other layer is within 3.0% of the model, and the 1x1 layers of
-``chain6_1x1`` within 2.5%. The pointwise layer pw4 of the gesture network,
-which reads dw3's map from the slot, runs 9 to 12 cycles longer than the
-model in every instance, so one of the cascade latencies is short.
+The layers over 3% are the six layers of ``chain6_1x1``, ``r1_requant``
+(-4.3%) and the third layer of ``chain3_fence`` (-4.5%), explained in the
+model's limits above, ``corner_min_values`` layer 0.2 (+4.7%), which
+the release lead explains, and ``desc_errors`` layer 36.0 (+3.2%), which is
+not yet explained. Every fully
+connected layer is within 1.0%, and ``fc_eight_segments`` now completes
+(20,916 cycles against 20,852). The gesture network layers are within 2.7%.
 
-The DMA_WAIT shares agree with the model's own prediction within one point
-on most conv layers, and within 8 points on the chained layers of
-``chain6_1x1`` (about 70% against 77%). Most
-of the stall is the first input load of a small layer, which no compute can
-hide at latency 40, and the wait of a chained layer for its predecessor's
-stores. Only the large layers stay near the limit (``multi_tile_dbl`` 1.7%,
-``toggle_dense`` 5.7%), and the stored pointwise layer
-``r8_store_bound_1x1`` waits 11.6% for its output slot as design review R8
-predicted. In ``gesture_stream`` conv1 waits 5.5% to 8.0% for its input
-frame, conv2 0.4% and pw4 7.1% to 8.1%.
+The measured DMA_WAIT shares agree with the model's within about one point
+on most conv layers. Of the 59 conv layers with 2,000 or more STEPPING
+cycles, 35 are over 5% and together they wait 3.3% of their cycles. Most of
+them are 12x12 layers of the error and abort cases at 6.0% to 6.6%, and the
+single-layer cases whose first input load no compute can hide at latency 40
+(``conv3x3_s2_pad1_int8`` 15.6%). The 12 conv layers of ``gesture_stream``
+wait 0.5% of their cycles, conv1 1.4% in the first frame and 0% after it,
+conv2 0.4% and pw4 7.7% to 8.1%. The 36 smaller conv layers wait 12.9%, with
+the chained 1x1 layers of ``chain6_1x1`` at 69% to 72%.
 
 The speedup table shows the measured speedup between 4.06 and 5.92 on every
 INT8 layer, against estimates of 8.3 to 29.4. ``toggle_dense`` and
-``toggle_zero50`` both measure 4.06 (39,550 and 39,541 cycles) although the
-estimate doubles from 8.28 to 16.59, and their lane utilization is 47.0% and
-23.5%. conv1 of the gesture network, with 2 input channels, uses 2.6% of its
-lane cycles and dw3 0.8%. The architecture guide explains the gap.
+``toggle_zero50`` both measure 4.06 although the estimate doubles from 8.28
+to 16.59, and their lane utilization is 47.0% and 23.5%. conv1 of the
+gesture network, with 2 input channels, uses 2.6% of its lane cycles and dw3
+0.8%. The architecture guide explains the gap.
 
 The toggle ratio is dominated by the histogram, as shown below.
 
 ========================== ============= ============= =======
 Register                   Dense         50% zero      Ratio
 ========================== ============= ============= =======
-``wf_hist.hist_plane_s2``  344,550,752   205,701,496   59.7%
+``wf_hist.hist_plane_s2``  344,552,214   205,701,992   59.7%
 ``wf_pe.pe_exp_s1``        64,409,497    32,830,917    51.0%
-``wf_pe.pe_valid_s1``      10,118,480    5,012,982     49.5%
+``wf_pe.pe_valid_s1``      10,118,510    5,012,996     49.5%
 ``wf_pe.pe_sign_s1``       9,683,139     4,945,029     51.1%
 ``wf_addtree`` registers   10,890,839    10,661,428    97.9%
 ``wf_pe`` accumulators     2,849,632     2,768,232     97.1%
-``wf_hist.hist_any_s2``    8,922         9,628         107.9%
+``wf_hist.hist_any_s2``    9,034         9,740         107.8%
 ========================== ============= ============= =======
 
 Formal proofs

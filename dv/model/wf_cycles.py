@@ -25,8 +25,6 @@ class Latencies:
     desc_pair: int = 8
     load_start: int = 36
     fc_load_start: int = 25
-    status_queue: int = 6
-    status_done: int = 78
     ar_spacing: int = 3
     read_free: int = 2
     step_lead: int = 10
@@ -36,21 +34,12 @@ class Latencies:
     release_read: int = 4
     release_ahead: int = 2
     release_address: int = 7
-    post_fill: int = 5
-    store_lead: int = 40
-    cascade_done: int = 27
-
-    # Streaming command processor: rows land one by one, status records queue
-    streaming: bool = True
+    post_fill: int = 18
+    store_lead: int = 27
+    cascade_done: int = 0
+    cascade_lead: int = 5
     entry_free: int = 3
-
-
-# Rules every model instance starts from, switched by the case generator
-DEFAULT_RULES = {}
-
-
-def default_latencies():
-    return Latencies(**DEFAULT_RULES)
+    post_slot: int = 2
 
 
 @dataclass
@@ -241,7 +230,7 @@ class JobModel:
     """Predict per-layer cycles of the jobs of one case, all pushed at once."""
 
     def __init__(self, jobs, lat=None):
-        self.lat = lat or default_latencies()
+        self.lat = lat or Latencies()
         self.layers = []
         self.job_of = []
         self.first_in_job = []
@@ -327,7 +316,7 @@ class JobModel:
                 loads[0] = shared
 
             # Read the first weight tile ahead of the first input rows
-            if self.lat.streaming and i == 0:
+            if i == 0:
                 g_lo, g_hi = weight_tiles[0]
                 loads[0] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
                                              (g_hi - g_lo) * gw, body)
@@ -349,7 +338,7 @@ class JobModel:
 
             # Run the passes of every weight tile
             last_unit = None
-            streaming = self.lat.streaming and in_item is not None and bool(in_item.runs)
+            streaming = in_item is not None and bool(in_item.runs)
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
                     loads[j] = self._weight_load(m, layer.w_addr + 8 * g_lo * gw,
@@ -376,11 +365,13 @@ class JobModel:
                             unit.release = self._slot_gate(layer.out_slot(i))
                     last_unit = unit
 
+                # Release the weight slot after the tile's last pass
+                if not single or i == len(row_tiles) - 1:
+                    self.ring_release[w_slot] = ("unit", last_unit.index)
+
             # The slot is released by its last step, which waits for the whole load
             if streaming:
                 last_unit.reads.append(in_item)
-                if not single or i == len(row_tiles) - 1:
-                    self.ring_release[w_slot] = ("unit", last_unit.index)
 
             self.slot_release[in_slot] = ("unit", last_unit.index)
 
@@ -459,6 +450,8 @@ class JobModel:
         self.store_cursor = 0
         self.post_free = 0.0
         self.acks = []
+        self.post_gate = []
+        self.slot_wait = (0.0, 0.0)
         self.prev_end = 0.0
         self.layer_start = {}
         self.issue_time = {}
@@ -479,6 +472,15 @@ class JobModel:
             self._advance_units(target)
             unit = self.units[target]
             return self._release(unit)
+        self._advance_store(target)
+        return target.release
+
+    def _slot_free(self, event):
+        """Return the cycle in which a slot's earlier user releases it."""
+        kind, target = event
+        if kind == "unit":
+            self._advance_units(target)
+            return self._release(self.units[target]) - self.lat.release_address
         self._advance_store(target)
         return target.release
 
@@ -549,11 +551,9 @@ class JobModel:
         if layer.casout and m + 1 < len(self.layers):
             t = max(t, self._check(m + 1) + setup)
 
-        # Wait for a free layer entry: layer m - 2 completed, and its status
-        # write answered unless status records are queued
+        # Wait for the layer entry that layer m - 2 frees when it completes
         if m >= 2:
-            hold = lat.entry_free if lat.streaming else lat.status_done
-            t = max(t, self._completion(m - 2) + hold)
+            t = max(t, self._completion(m - 2) + lat.entry_free)
         self.issue_time[m] = t
         return t
 
@@ -606,19 +606,17 @@ class JobModel:
             m = unit.layer
             first_of_layer = unit.index == self.layer_units[m][0]
 
-            # Wait for operands, cascaded input and a free output slot
+            # Wait for operands and cascaded input
             data_ready = 0.0
             for item in unit.reads:
                 self._advance_reads(item)
                 data_ready = max(data_ready, item.done + lat.step_lead)
             if unit.cascade_from >= 0:
                 _, producer_end = self.layer_units[unit.cascade_from]
-                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.step_lead)
-            for event in unit.release:
-                if event is not None:
-                    data_ready = max(data_ready, self._event(event) + lat.step_lead)
+                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.cascade_lead)
             if first_of_layer:
                 data_ready = max(data_ready, self._issue(m) + lat.step_lead)
+            self.post_gate.extend(event for event in unit.release if event is not None)
             free = self.prev_end
             begin = max(free, data_ready)
             counted_from = free
@@ -646,7 +644,12 @@ class JobModel:
             last_begin = body_end
             if unit.pass_end and self.acks:
                 last_begin = max(body_end, self.acks[-1])
-            self.result[m].post_wait += last_begin - body_end
+
+            # Count the part of the hold in which the post-processor waited for its slot
+            slot_lo, slot_hi = self.slot_wait
+            slot_part = max(0.0, min(last_begin, slot_hi) - max(body_end, slot_lo))
+            self.result[m].dma_wait += slot_part
+            self.result[m].post_wait += last_begin - body_end - slot_part
             unit.body_end = body_end
             unit.end = last_begin + unit.last
             self.prev_end = unit.end
@@ -655,7 +658,15 @@ class JobModel:
             if unit.pass_end:
                 drain_valid = unit.end - 1 + lat.drain
                 cycles = unit.pixels * (2 if unit.out16 else 1)
-                ack = max(drain_valid, self.post_free) + cycles + lat.post_ack
+                post_begin = max(drain_valid, self.post_free)
+
+                # Write the output slot only once its earlier user has released it
+                slot_free = post_begin
+                for event in self.post_gate:
+                    slot_free = max(slot_free, self._slot_free(event) + lat.post_slot)
+                self.post_gate = []
+                self.slot_wait = (post_begin, slot_free)
+                ack = slot_free + cycles + lat.post_ack
                 self.post_free = ack
                 self.acks.append(ack)
                 self.fill_time[unit.index] = ack + lat.post_fill
@@ -669,10 +680,6 @@ class JobModel:
                 return
             lat = self.lat
             ready = self.fill_time[store.fill_unit] + lat.store_lead
-
-            # Hold the store until the previous layer's status write is queued
-            if store.layer >= 1 and not lat.streaming:
-                ready = max(ready, self._completion(store.layer - 1) + lat.status_queue)
             last_aw, response = self.wr.store(ready, store.runs)
             store.release = last_aw + 1
             store.response = response
