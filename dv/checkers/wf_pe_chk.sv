@@ -119,22 +119,40 @@ module wf_pe_chk #(
   logic [ACC_W-1:0] acc0_sum;
   logic [ACC_W-1:0] acc1_sum;
   logic [2*ACC_W:0] acc_state;
+  logic             add0_pending;
+  logic             add1_pending;
+  logic [ACC_W-1:0] acc0_expect;
+  logic [ACC_W-1:0] acc1_expect;
 
   assign acc0_sum  = pe_acc0 + tree_sum_s4;
   assign acc1_sum  = pe_acc1 + tree_sum_s4;
   assign acc_state = {pe_acc0, pe_acc1, tree_valid_s4};
 
-  // verilog_format: off
+  // Hold the expected sums in the model instead of $past. The PE clock is
+  // gated off through a reset, so a pending add must be dropped by the reset
+  // itself and never by a later clock edge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add0_pending <= 1'b0;
+      add1_pending <= 1'b0;
+    end else begin
+      add0_pending <= tree_valid_s4 && !arr_acc_s4 && !arr_last_s4 && !cmd_clear;
+      add1_pending <= tree_valid_s4 && arr_acc_s4 && !arr_last_s4 && !cmd_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc0_expect <= (tree_valid_s4 && !arr_acc_s4) ? acc0_sum : pe_acc0;
+    acc1_expect <= (tree_valid_s4 && arr_acc_s4) ? acc1_sum : pe_acc1;
+  end
+
   a_acc0_add :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tree_valid_s4 && !arr_acc_s4 && !arr_last_s4 && !cmd_clear)
-      |=> (pe_acc0 == $past(acc0_sum)) && $stable(pe_acc1));
+      add0_pending |-> (pe_acc0 == acc0_expect) && (pe_acc1 == acc1_expect));
 
   a_acc1_add :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tree_valid_s4 && arr_acc_s4 && !arr_last_s4 && !cmd_clear)
-      |=> (pe_acc1 == $past(acc1_sum)) && $stable(pe_acc0));
-  // verilog_format: on
+      add1_pending |-> (pe_acc1 == acc1_expect) && (pe_acc0 == acc0_expect));
 
   a_acc_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
