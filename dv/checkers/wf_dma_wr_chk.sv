@@ -7,6 +7,8 @@ module wf_dma_wr_chk (
     input logic       cmd_clear,
     input logic       cmd_wr_valid,
     input logic       dma_wr_ready,
+    input logic       cmd_st_valid,
+    input logic       dma_st_ready,
     input logic       awvalid,
     input logic       awready,
     input logic [7:0] awlen,
@@ -72,13 +74,13 @@ module wf_dma_wr_chk (
         chk_unwritten.push_back('{len: awlen[3:0], last: aw_info[5], tile: aw_info[0]});
         chk_unanswered.push_back('{len: awlen[3:0], last: aw_info[5], tile: aw_info[0]});
       end
-      chk_cmds  <= chk_cmds + int'(cmd_wr_valid && dma_wr_ready);
+      chk_cmds  <= chk_cmds + int'(cmd_wr_valid && dma_wr_ready) + int'(cmd_st_valid && dma_st_ready);
       chk_dones <= chk_dones + int'(dma_wr_done);
       if (cmd_flush) chk_flushed <= 1'b1;
     end
   end
 
-  wire chk_quiet = dma_wr_idle && !cmd_wr_valid && !wq_valid && !pend_valid && !wbuf_valid &&
+  wire chk_quiet = dma_wr_idle && !cmd_wr_valid && !cmd_st_valid && !wq_valid && !pend_valid && !wbuf_valid &&
                    !seq_empty_done && (seq_state == 3'd0) && !chk_flushed;
   wire [7:0] chk_store_gap = chk_tiles_done - dma_stores_done;
 
