@@ -76,7 +76,7 @@ module wf_regs (
   reg [JOB_COUNT_W-1:0] push_count;
   reg [31:0] err_info;
   reg [31:0] jobs_done;
-  reg addr_hit;
+  wire addr_hit;
 
   // Decode access
   wire apb_access = psel && penable && regs_ready;
@@ -85,15 +85,22 @@ module wf_regs (
     {BYTE_W{pstrb[3]}}, {BYTE_W{pstrb[2]}}, {BYTE_W{pstrb[1]}}, {(BYTE_W - JOB_ADDR_LSB) {pstrb[0]}}
   };
 
-  always @(*) begin
-    case (paddr)
-      REG_ID, REG_VERSION, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-      REG_JOB_ADDR, REG_JOB_PUSH, REG_ERR_INFO, REG_JOBS_DONE, REG_CONST_TERMS,
-      REG_CONST_SIZE, REG_CONST_ARRAY:
-      addr_hit = 1'b1;
-      default: addr_hit = 1'b0;
-    endcase
-  end
+  function reg_mapped;
+    input [11:0] addr;
+    begin
+      case (addr)
+        REG_ID, REG_VERSION, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
+        REG_JOB_ADDR, REG_JOB_PUSH, REG_ERR_INFO, REG_JOBS_DONE, REG_CONST_TERMS,
+        REG_CONST_SIZE, REG_CONST_ARRAY:
+        reg_mapped = 1'b1;
+        default: reg_mapped = 1'b0;
+      endcase
+    end
+  endfunction
+
+  // Decode with a continuous assignment, because an address that never
+  // changes after time zero would not wake a combinational block.
+  assign addr_hit = reg_mapped(paddr);
 
   assign pready  = regs_ready;
   assign pslverr = apb_access && !addr_hit;
