@@ -102,8 +102,8 @@ module wf_regs (
   // changes after time zero would not wake a combinational block.
   assign addr_hit = reg_mapped(paddr);
 
-  assign pready  = regs_ready;
-  assign pslverr = apb_access && !addr_hit;
+  assign pready   = regs_ready;
+  assign pslverr  = apb_access && !addr_hit;
 
   // Hold pready low until the reset has left the block
   always @(posedge clk or negedge rst_n) begin
