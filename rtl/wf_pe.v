@@ -15,6 +15,7 @@ module wf_pe (
     arr_flush_s2,
     arr_acc_s4,
     arr_last_s4,
+    arr_pe_mask_s4,
     pe_clk_en,
     pe_drain_next
 );
@@ -40,6 +41,7 @@ module wf_pe (
   input wire arr_flush_s2;
   input wire arr_acc_s4;
   input wire arr_last_s4;
+  input wire arr_pe_mask_s4;
   output wire pe_clk_en;
   output wire [2*NPU_ACC_W-1:0] pe_drain_next;
 
@@ -139,8 +141,10 @@ module wf_pe (
   end
 
   // Request a clock edge whenever some register here would change. Masks are
-  // folded into the lane valids, so a pass tail keeps the clock running.
+  // folded into the lane valids, so a pass tail keeps the clock running. A PE
+  // masked for a whole pass already holds cleared accumulators at its end, so
+  // the clearing edge is taken only with the mask of the last step.
   assign pe_clk_en = (|pe_prod_valid) | (|pe_valid_s1) | hist_close_s2
-      | tree_valid_s3 | tree_valid_s4 | arr_last_s4;
+      | tree_valid_s3 | tree_valid_s4 | (arr_last_s4 & arr_pe_mask_s4);
 
 endmodule

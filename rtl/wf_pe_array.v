@@ -60,6 +60,14 @@ module wf_pe_array (
   reg arr_acc_s2;
   reg arr_acc_s3;
   reg arr_acc_s4;
+  reg [NPU_ROWS-1:0] arr_row_mask_s1;
+  reg [NPU_ROWS-1:0] arr_row_mask_s2;
+  reg [NPU_ROWS-1:0] arr_row_mask_s3;
+  reg [NPU_ROWS-1:0] arr_row_mask_s4;
+  reg [NPU_COLS-1:0] arr_col_mask_s1;
+  reg [NPU_COLS-1:0] arr_col_mask_s2;
+  reg [NPU_COLS-1:0] arr_col_mask_s3;
+  reg [NPU_COLS-1:0] arr_col_mask_s4;
   wire arr_copy;
 
   wire [NPU_DRAIN_W-1:0] pe_drain_next;
@@ -105,6 +113,29 @@ module wf_pe_array (
     end
   end
 
+  // Delay masks with the data of their step
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_row_mask_s1 <= {NPU_ROWS{1'b0}};
+      arr_row_mask_s2 <= {NPU_ROWS{1'b0}};
+      arr_row_mask_s3 <= {NPU_ROWS{1'b0}};
+      arr_row_mask_s4 <= {NPU_ROWS{1'b0}};
+      arr_col_mask_s1 <= {NPU_COLS{1'b0}};
+      arr_col_mask_s2 <= {NPU_COLS{1'b0}};
+      arr_col_mask_s3 <= {NPU_COLS{1'b0}};
+      arr_col_mask_s4 <= {NPU_COLS{1'b0}};
+    end else begin
+      arr_row_mask_s1 <= tenc_row_mask;
+      arr_row_mask_s2 <= arr_row_mask_s1;
+      arr_row_mask_s3 <= arr_row_mask_s2;
+      arr_row_mask_s4 <= arr_row_mask_s3;
+      arr_col_mask_s1 <= tenc_col_mask;
+      arr_col_mask_s2 <= arr_col_mask_s1;
+      arr_col_mask_s3 <= arr_col_mask_s2;
+      arr_col_mask_s4 <= arr_col_mask_s3;
+    end
+  end
+
   // Build the grid with one clock gate per PE
   genvar row, col;
   generate
@@ -115,14 +146,16 @@ module wf_pe_array (
         localparam integer ROW_LANE = row * NPU_LANES;
 
         wire arr_pe_mask;
+        wire arr_pe_mask_s4;
         wire pe_clk_en;
         wire pe_gate_en;
         wire pe_clk;
 
         assign arr_pe_mask = tenc_row_mask[row] & tenc_col_mask[col];
+        assign arr_pe_mask_s4 = arr_row_mask_s4[row] & arr_col_mask_s4[col];
 
         // Keep the clock free while power control is off or on a clear
-        assign pe_gate_en  = ~regs_pwr_en | cmd_clear | pe_clk_en;
+        assign pe_gate_en = ~regs_pwr_en | cmd_clear | pe_clk_en;
 
         wf_clk_gate u_clk_gate (
             .clk    (clk),
@@ -146,6 +179,7 @@ module wf_pe_array (
             .arr_flush_s2  (arr_flush_s2),
             .arr_acc_s4    (arr_acc_s4),
             .arr_last_s4   (arr_last_s4),
+            .arr_pe_mask_s4(arr_pe_mask_s4),
             .pe_clk_en     (pe_clk_en),
             .pe_drain_next (pe_drain_next[PE*PE_DRAIN_W+:PE_DRAIN_W])
         );

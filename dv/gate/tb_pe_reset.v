@@ -25,6 +25,7 @@ module tb_pe_reset;
   reg arr_flush_s2;
   reg arr_acc_s4;
   reg arr_last_s4;
+  reg arr_pe_mask_s4;
   wire pe_clk_en;
   wire [DRAIN_W-1:0] pe_drain_next;
 
@@ -48,6 +49,7 @@ module tb_pe_reset;
       .arr_flush_s2  (arr_flush_s2),
       .arr_acc_s4    (arr_acc_s4),
       .arr_last_s4   (arr_last_s4),
+      .arr_pe_mask_s4(arr_pe_mask_s4),
       .pe_clk_en     (pe_clk_en),
       .pe_drain_next (pe_drain_next)
   );
@@ -72,6 +74,7 @@ module tb_pe_reset;
     arr_flush_s2 = 1'b0;
     arr_acc_s4 = 1'b0;
     arr_last_s4 = 1'b0;
+    arr_pe_mask_s4 = 1'b0;
     tenc_col_sign = {LANES{1'bx}};
     tenc_row_sign = {LANES{1'bx}};
     tenc_col_exp = {LANES * EXP_W{1'bx}};
