@@ -45,9 +45,11 @@ module wf_hist (
   // Decode lanes, then count per bin in a balanced tree of plane adders
   always @(*) begin
     for (lane = 0; lane < NPU_LANES; lane = lane + 1) begin
-      lane_hit = {{(HIST_SLOTS - 1) {1'b0}}, pe_valid_s1[lane]}
-          << pe_exp_s1[lane*NPU_PEXP_W+:NPU_PEXP_W];
-      if (pe_sign_s1[lane]) lane_hit = lane_hit << NPU_HIST_BINS;
+      lane_hit = {HIST_SLOTS{1'b0}};
+      if (pe_valid_s1[lane]) begin
+        lane_hit = {{(HIST_SLOTS - 1) {1'b0}}, 1'b1} << pe_exp_s1[lane*NPU_PEXP_W+:NPU_PEXP_W];
+        if (pe_sign_s1[lane]) lane_hit = lane_hit << NPU_HIST_BINS;
+      end
       hist_part[lane][0] = lane_hit;
       for (plane = 1; plane < NPU_HIST_CNT_W; plane = plane + 1) begin
         hist_part[lane][plane] = {HIST_SLOTS{1'b0}};
