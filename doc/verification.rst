@@ -336,11 +336,9 @@ Log             One line per
                 sleeping weight macro-cycles
 =============== ===============================================================
 
-Two plusargs change a run. ``+pwr_off`` clears CTRL.PWR_EN right after
-reset and in every CTRL write of the script, so the same case runs with clock
-gating and bank sleep defeated and must give the same result. ``+pwr_strict``
-makes a clock edge that a masked PE receives for a drain copy an error (see
-the power checks below).
+The plusarg ``+pwr_off`` clears CTRL.PWR_EN right after reset and in every
+CTRL write of the script, so the same case runs with clock gating and bank
+sleep defeated and must give the same result.
 
 The checker passes a run only when every rule below holds.
 
@@ -463,7 +461,7 @@ case. TOTAL is printed beside the model's prediction and never fails a seed,
 because the memory settings of a seed are outside the conditions of the cycle
 model. ``dv/tests/lists/ci.txt`` runs a fixed set of seeds, and
 ``dv/tests/lists/regression.txt`` runs seeds 1 to 200, ten committed cases
-again with ``+pwr_off``, and ``masks_r6`` with ``+pwr_strict``. A seed that
+again with ``+pwr_off``, and ``masks_r6`` with a second seed. A seed that
 fails stays in its list as a known issue. You can write and inspect a seed with:
 
 .. code-block:: sh
@@ -484,8 +482,7 @@ Checker              Bound to        Rule
                                      with its row or column masked. With PWR_EN
                                      set, a PE idle for 5 cycles gets no edge of
                                      its gated clock. An edge within 8 cycles of
-                                     a pass end is counted as a drain copy and
-                                     fails only with ``+pwr_strict``.
+                                     a pass end is reported as a drain copy.
 ``wf_tenc_hold_chk`` ``wf_tenc``     A lane with valid low keeps its sign and
                                      exponent from the cycle before, and no lane
                                      carries a term outside a step or in a masked

@@ -29,9 +29,6 @@ module wf_pe_gate_chk #(
   longint drain_edges = 0;
   int longest_tail = 0;
   int since_last = DRAIN_LAG + 1;
-  bit strict = 0;
-
-  initial strict = $test$plusargs("pwr_strict");
 
   // Edges of each gated clock
   longint edges[PES];
@@ -52,8 +49,8 @@ module wf_pe_gate_chk #(
   // Judge the edges of each rising clock edge at the following falling edge. A PE is idle
   // while no step runs or its row or column is masked. Its lane, histogram, two tree stages
   // and accumulator take the last products within SETTLE edges, because a step ends with a
-  // window flush. A PE idle for longer may not be clocked, except that a clock for the
-  // drain copy at the end of a pass is counted and fails only with +pwr_strict.
+  // window flush. A PE idle for longer may not be clocked, and an edge within DRAIN_LAG
+  // cycles of a pass end is reported as a drain copy.
   always @(negedge clk) begin
     cycle++;
     since_last = tenc_cyc_last ? 0 : (since_last > DRAIN_LAG ? since_last : since_last + 1);
@@ -69,10 +66,8 @@ module wf_pe_gate_chk #(
         if (edge_now && regs_pwr_en && idle[pe] >= SETTLE) begin
           if (since_last <= DRAIN_LAG) begin
             drain_edges++;
-            if (strict)
-              report($sformatf(
-                     "masked PE row %0d column %0d clocked for a drain copy", pe / COLS, pe % COLS
-                     ));
+            report($sformatf(
+                   "masked PE row %0d column %0d clocked for a drain copy", pe / COLS, pe % COLS));
           end else begin
             report($sformatf(
                    "PE row %0d column %0d clocked after %0d idle cycles",
