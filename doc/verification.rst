@@ -525,13 +525,16 @@ against a simple memory and waits for its interrupt. Icarus runs this design
 at about 4 cycles per second, so the job takes about 8 minutes and neither
 target is part of CI.
 
-Both targets fail today. ``make xcheck`` finds PSLVERR unknown at the
-completion of the first APB access after reset, while every later access and
-every level output in and after reset is clean. ``make xcheck-job`` also
-finds WDATA unknown on every output word of the job, while the status record
-is clean. A probe of the internal buses, not kept, showed the operand sets
-and term buses free of X and the first X on the array's drain data at the
-first pass, so the unknown comes from PE state that reset does not set.
+Both targets pass. They first found two unknowns. PSLVERR was unknown at
+the first APB access after reset, because the address decode was a
+combinational block that only wakes on an address change, and the
+testbench's address never changed from its first value. The decode is now a
+continuous assignment. WDATA was unknown on every output word of the job,
+because a PE lane that had never carried a product kept an unknown exponent,
+and the histogram shifted its zero valid bit by that exponent, which four-state
+simulation turns into X. No register relies on an initial value there, so a
+two-state run was not affected. The histogram now decodes a lane only when
+its product is valid.
 
 Cover points
 ~~~~~~~~~~~~
