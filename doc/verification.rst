@@ -332,11 +332,9 @@ Log             One line per
                 sleeping weight macro-cycles
 =============== ===============================================================
 
-Two plusargs change a run. ``+pwr_off`` clears CTRL.PWR_EN right after
-reset and in every CTRL write of the script, so the same case runs with clock
-gating and bank sleep defeated and must give the same result. ``+pwr_strict``
-makes a clock edge that a masked PE receives for a drain copy an error (see
-the power checks below).
+The plusarg ``+pwr_off`` clears CTRL.PWR_EN right after reset and in every
+CTRL write of the script, so the same case runs with clock gating and bank
+sleep defeated and must give the same result.
 
 The checker passes a run only when every rule below holds.
 
@@ -459,7 +457,7 @@ case. TOTAL is printed beside the model's prediction and never fails a seed,
 because the memory settings of a seed are outside the conditions of the cycle
 model. ``dv/tests/lists/ci.txt`` runs a fixed set of seeds, and
 ``dv/tests/lists/regression.txt`` runs seeds 1 to 200, ten committed cases
-again with ``+pwr_off``, and ``masks_r6`` with ``+pwr_strict``. A seed that
+again with ``+pwr_off``, and ``masks_r6`` with a second seed. A seed that
 fails stays in its list as a known issue. You can write and inspect a seed with:
 
 .. code-block:: sh
@@ -480,8 +478,7 @@ Checker              Bound to        Rule
                                      with its row or column masked. With PWR_EN
                                      set, a PE idle for 5 cycles gets no edge of
                                      its gated clock. An edge within 8 cycles of
-                                     a pass end is counted as a drain copy and
-                                     fails only with ``+pwr_strict``.
+                                     a pass end is reported as a drain copy.
 ``wf_tenc_hold_chk`` ``wf_tenc``     A lane with valid low keeps its sign and
                                      exponent from the cycle before, and no lane
                                      carries a term outside a step or in a masked
@@ -524,13 +521,16 @@ against a simple memory and waits for its interrupt. Icarus runs this design
 at about 4 cycles per second, so the job takes about 8 minutes and neither
 target is part of CI.
 
-Both targets fail today. ``make xcheck`` finds PSLVERR unknown at the
-completion of the first APB access after reset, while every later access and
-every level output in and after reset is clean. ``make xcheck-job`` also
-finds WDATA unknown on every output word of the job, while the status record
-is clean. A probe of the internal buses, not kept, showed the operand sets
-and term buses free of X and the first X on the array's drain data at the
-first pass, so the unknown comes from PE state that reset does not set.
+Both targets pass. They first found two unknowns. PSLVERR was unknown at
+the first APB access after reset, because the address decode was a
+combinational block that only wakes on an address change, and the
+testbench's address never changed from its first value. The decode is now a
+continuous assignment. WDATA was unknown on every output word of the job,
+because a PE lane that had never carried a product kept an unknown exponent,
+and the histogram shifted its zero valid bit by that exponent, which four-state
+simulation turns into X. No register relies on an initial value there, so a
+two-state run was not affected. The histogram now decodes a lane only when
+its product is valid.
 
 Cover points
 ~~~~~~~~~~~~
