@@ -98,7 +98,8 @@ layer of a job that finds the block idle.
   next pass waits for the acknowledge, and that part of its wait counts as
   DMA_WAIT.
 * A store reads the scratchpad at one word per cycle into a 64-beat buffer
-  and issues a burst's address once the burst is buffered. The testbench
+  and issues a burst's address once the burst is buffered. The model starts
+  a store when its output slot is full. The testbench
   memory answers a write burst one latency after its address, and never
   before its last beat.
 * A layer completes at its last write response, or with CASOUT once its
@@ -189,12 +190,18 @@ Where the model is not exact
   after the store's first read are port measurements of the design that
   loaded whole tiles, and the specification gives no pipeline values for
   them yet.
-* The third layer of ``chain3_fence`` reads the second layer's output. The
-  design presents its first read address 7 cycles after the last write beat
-  of the store it overlaps, before that store's response can arrive, while
-  the model waits for the response as the specification requires. The
-  testbench memory commits a burst at its last beat, so the output stays
-  exact and no check fails. The layer runs 4.5% shorter than predicted.
+* The design stores each output row once its row pair has completed (see
+  Output rows in the specification). The model still holds a store until
+  its output slot is full, so it predicts stores, and the loads of a
+  following layer that overlap them, later than the design runs them.
+* A trace of ``chain3_fence`` taken before stores followed completed rows
+  showed the third layer's first read address 7 cycles after the last write
+  beat of the store it overlaps, which looked earlier than that store's
+  response. The testbench memory commits a burst at its last beat, so a
+  read of this kind returns new data and no output check can see it. The
+  memory model now reports every read address that overlaps a write burst
+  still waiting for its data or its response, and no case of the CI list
+  triggers it. No fault was planted to show that this report fires.
 
 Gesture network
 ~~~~~~~~~~~~~~~
