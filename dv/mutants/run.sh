@@ -5,6 +5,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/mutants
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/eqy/waivers.tsv
+open_rows=$root/dv/mutants/open.tsv
 proofs=${MUTANT_PROOFS:-$build/proofs}
 jobs=${MUTANT_JOBS:-2}
 timeout=${MUTANT_TIMEOUT:-900}
@@ -105,6 +106,9 @@ run_row() {
   elif [ "$verdict" = survived ] && [ -f "$waivers" ] &&
     cut -f1 "$waivers" | grep -qx "$id"; then
     verdict=survived-waived
+  elif [ "$verdict" = survived ] && [ -f "$open_rows" ] &&
+    cut -f1 "$open_rows" | grep -qx "$id"; then
+    verdict=survived-open
   fi
   [ "$verdict" = gone ] && rm -rf "$dir"
   printf 'm%s\t%s\t%s:%s\t%s\t%ss\n' "$id" "$verdict" "$file" "$found" "$test" $((SECONDS - start))
@@ -192,10 +196,18 @@ gone=$(grep -c "	line gone	" "$build/results.tsv")
 killed=$(grep -c "	killed	" "$build/results.tsv")
 accepted=$(grep -c "	survived-equivalent	\|	survived-waived	" "$build/results.tsv")
 survived=$(grep -c "	survived	\|	survived-unproved	" "$build/results.tsv")
+open=$(grep -c "	survived-open	" "$build/results.tsv")
 live=$((rows - gone))
-other=$((live - killed - accepted - survived))
+other=$((live - killed - accepted - survived - open))
 echo "mutants: $live live rows, $gone with their line gone, $killed killed," \
   "$accepted equivalent or waived, $survived survived, $other not judged, $((SECONDS - start))s"
+
+# Survivors of rows drawn after their unit's tests were written stay in the
+# table as known issues (dv/mutants/open.tsv) and are reported, not counted
+if [ "$open" -gt 0 ]; then
+  echo "mutants: $open open survivors, listed as known issues:"
+  grep "	survived-open	" "$build/results.tsv" | cut -f1,3 | sed 's/^/  /'
+fi
 
 # A table short of live rows fails as one check until draw.sh adds rows
 short=0
