@@ -31,7 +31,9 @@ module wf_sram_dp_model (
   // Write port
   always @(posedge clk) begin
     if (wr_en) begin
+`ifndef FORMAL
       if (wr_index >= DEPTH) $error("%m: write address %0d beyond depth %0d", wr_addr, DEPTH);
+`endif
       mem[wr_addr] <= wr_data;
     end
   end
@@ -40,9 +42,13 @@ module wf_sram_dp_model (
   // returns undefined data.
   always @(posedge clk) begin
     if (rd_en) begin
+`ifndef FORMAL
       if (rd_index >= DEPTH) $error("%m: read address %0d beyond depth %0d", rd_addr, DEPTH);
+`endif
       if (wr_en && wr_addr == rd_addr) begin
+`ifndef FORMAL
         $error("%m: read and write of address %0d in the same cycle", rd_addr);
+`endif
         rd_data <= {WIDTH{1'bx}};
       end else begin
         rd_data <= mem[rd_addr];

@@ -29,7 +29,6 @@ module wf_cmd_fence_formal (
     in_out_pix,
     in_tag,
     entry_free,
-    entry_settled,
     rd_ready,
     wr_ready,
     cmp_ready,
@@ -70,7 +69,6 @@ module wf_cmd_fence_formal (
   input wire [2:0] in_out_pix;
   input wire [3:0] in_tag;
   input wire [1:0] entry_free;
-  input wire [1:0] entry_settled;
   input wire rd_ready;
   input wire wr_ready;
   input wire cmp_ready;
@@ -142,7 +140,7 @@ module wf_cmd_fence_formal (
   // completions vary and the first load after a store falls within the bound
   always @(*) begin
     assume (rd_ready && wr_ready && cmp_ready);
-    assume (entry_free == 2'b11 && entry_settled == 2'b11);
+    assume (entry_free == 2'b11);
   end
 
   // Hold a layer until it is taken
@@ -185,7 +183,6 @@ module wf_cmd_fence_formal (
       .in_ready     (in_ready),
       .in_ctx       (in_held),
       .entry_free   (entry_free),
-      .entry_settled(entry_settled),
       .start_valid  (),
       .rd_valid     (rd_valid),
       .rd_cmd       (rd_cmd),

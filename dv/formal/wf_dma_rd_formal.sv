@@ -179,6 +179,7 @@ module wf_dma_rd_formal (
       .tok_act_full         (tok_act_full),
       .tok_wgt_full         (tok_wgt_full),
       .dma_act_fill         (),
+      .dma_act_row           (),
       .dma_wgt_fill         (),
       .dma_act_wr_valid     (dma_act_wr_valid),
       .dma_act_wr_bank      (dma_act_wr_bank),

@@ -54,6 +54,9 @@ module wf_dma_wr_formal (
   assign cmd[WCMD_RW_LSB+:WCMD_RW_W]         = cmd_rw;
   assign cmd[WCMD_DATA_LSB+:WCMD_DATA_W]     = {WCMD_DATA_W{1'b0}};
 
+  // Send only tile stores, because status records now have their own channel
+  always @(*) assume (!cmd_status);
+
   // Hold a command until it is taken
   reg              cmd_valid;
   reg [WCMD_W-1:0] cmd_held;
@@ -121,7 +124,11 @@ module wf_dma_wr_formal (
       .cmd_wr_valid          (cmd_valid),
       .cmd_wr_cmd            (cmd_held),
       .dma_wr_ready          (dma_wr_ready),
+      .cmd_st_valid          (1'b0),
+      .cmd_st_cmd            ({WCMD_W{1'b0}}),
+      .dma_st_ready          (),
       .dma_wr_done           (dma_wr_done),
+      .dma_wr_done_status    (),
       .dma_wr_done_err       (),
       .dma_wr_done_tag       (),
       .cmd_flush             (1'b0),
@@ -130,6 +137,7 @@ module wf_dma_wr_formal (
       .dma_wr_idle           (dma_wr_idle),
       .tok_act_use           (tok_act_use),
       .tok_act_full          (tok_act_full),
+      .tok_out_rows          ({SPAD_ACT_SLOTS * SPAD_ROWS_W{1'b0}}),
       .dma_act_release       (),
       .dma_act_rd_valid      (dma_act_rd_valid),
       .dma_act_rd_bank       (),
