@@ -229,37 +229,54 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The figures below come from the configuration and timing script of
-``make synth`` on the whole design. The Yosys step ran once from a copy of
-this RTL with the same settings and took 29 minutes, and ``syn/sta.tcl``
-then timed its netlist. Slacks are in ns, setup at the slow corner and hold
-at the fast corner, before placement and with no wire load. Each unit's
-slack is that of the worst path ending in it, and ``(top)`` holds the paths
-to the output ports.
+The figures below come from ``make synth`` on the whole design, after the
+area changes of the term encoder, the operand fetch, the post-processor and
+the DMA, and before the clear was given one registered copy per unit. The
+Yosys step took 35 minutes on a shared machine, and ``syn/sta.tcl`` then
+timed its netlist. Slacks are in ns, setup at the slow corner and hold at
+the fast corner, before placement and with no wire load. Each unit's slack
+is that of the worst path ending in it, and ``(top)`` holds the paths to the
+output ports.
 
 ============== ========= ======= ============ ========= ======== ======= ======== =======
 Unit           Cells     Flops   Area (um2)   SRAM      Setup,   Hold,   Setup,   Hold,
                                               (um2)     as syn.  as syn. buffered buffered
 ============== ========= ======= ============ ========= ======== ======= ======== =======
-u_cmd          42,296    5,368   644,281      0         -2.856   0.123   5.413    0.123
-u_dma          39,935    13,152  1,141,158    0         -3.219   0.160   6.483    0.160
-u_opf          87,618    16,824  1,656,730    0         -5.321   0.154   5.645    0.154
-u_pe_array     1,145,040 53,259  13,964,274   0         -2.867   0.123   7.881    0.123
-u_post         80,999    9,044   1,266,158    0         -2.946   0.177   6.506    0.177
-u_pwr          24        3       318          0         11.162   0.193   11.162   0.193
-u_regs         480       104     9,493        0         7.182    0.170   7.182    0.170
+u_cmd          43,699    6,054   692,843      0         -28.833  0.123   5.413    0.123
+u_dma          20,617    5,692   498,095      210,484   -27.947  -0.166  6.055    -0.166
+u_opf          72,519    16,885  1,483,013    0         -28.915  0.153   6.102    0.153
+u_pe_array     1,145,040 53,259  13,964,274   0         -27.609  0.123   7.881    0.123
+u_post         73,943    9,208   1,182,167    0         -28.815  0.123   6.874    0.123
+u_pwr          24        3       318          0         11.131   0.194   11.131   0.194
+u_regs         480       104     9,493        0         7.181    0.170   7.181    0.170
 u_reset_sync   3         2       105          0         12.069   0.123   12.069   0.123
-u_spad         25,788    8,152   714,593      3,002,048 4.886    -0.128  4.886    -0.128
-u_tenc         234,173   18,785  3,270,364    0         -14.559  0.180   2.959    0.180
+u_spad         25,788    8,152   714,593      3,002,048 4.885    -0.128  4.885    -0.128
+u_tenc         175,708   12,450  2,234,952    0         -28.500  0.178   3.153    0.178
 (top)          0         0       0            0         3.752    0.722   3.752    0.722
-**total**      1,656,356 124,693 22,667,474   3,002,048 -14.559  -0.128  2.959    -0.128
+**total**      1,557,821 111,809 20,779,853   3,212,532 -28.915  -0.166  3.153    -0.166
 ============== ========= ======= ============ ========= ======== ======= ======== =======
 
-The scratchpad holds the 20 SRAM macros. As synthesized, the setup TNS is
--291,337 ns and 339 nets have more than 32 loads. With those nets buffered
-the design has no setup violation, and its tightest stage is the length sum
-of the term encoder from ``tenc_len_s3`` to ``tenc_len_s4`` (25 logic cells
-and 33 buffers, 2.959 ns of slack).
+The 24 SRAM macros are the 20 banks of the scratchpad and the four two-port
+macros of the DMA data buffers. With every net above fanout 32 buffered the
+design has no setup violation, and its tightest stage is the length sum of
+the term encoder (``tenc_len_s3`` to ``tenc_len_s4``, 3.153 ns of slack).
+
+The same run on the design before the area changes gave 1,656,356 cells,
+124,693 flops and 22,667,474 um2 of standard cells. Per unit, in cells:
+
+============== ========= =========
+Unit           Before    After
+============== ========= =========
+u_tenc         234,173   175,708
+u_opf          87,618    72,519
+u_post         80,999    73,943
+u_dma          39,935    20,617
+u_cmd          42,296    43,699
+============== ========= =========
+
+The command processor grew with the landed-row counts and the status queue.
+The PE array is unchanged and holds two thirds of the area. Its exponent
+histogram alone is 13,560 cells and 159,598 um2 in each of the 64 PEs.
 
 PE layout
 ~~~~~~~~~
@@ -283,8 +300,11 @@ antenna violations               none after one repair diode
 The machine was loaded far beyond its eight cores during the run, and
 global routing took 38 minutes, most of it in pin access. Detailed routing
 did not complete in the time available, so ``make pnr-check`` has no final
-report to read and the layout has not passed. You can resume the run in the
-same build folder, where ORFS starts again from the global route.
+report to read and the layout has not passed. A second attempt resumed
+detailed routing from the global route with six cores. After 20 minutes its
+first optimization iteration still showed more than 16,000 violations, and
+it was stopped. You can resume the run in the same build folder, where ORFS
+starts again from the global route.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -299,15 +319,18 @@ been simulated, because the layout did not finish.
 Known violations
 ~~~~~~~~~~~~~~~~
 
-Every setup failure as synthesized starts at ``u_cmd/ctrl_state[1]``, one
-flop whose output reaches the command processor, the DMA, the operand fetch,
-the PE array, the post-processor and the term encoder. The worst
-path ends at the serializer sign flops of the term encoder (16 logic cells
-and 20 buffers, -14.559 ns). The same paths pass in the fanout buffered view,
-so the violation is the unbuffered net and not the logic.
+Every setup failure as synthesized starts at ``u_cmd/ctrl_state[1]``, the
+drain state flop whose decode reached every unit, and ends in the operand
+fetch, the term encoder, the post-processor, the DMA and the PE array (15
+logic cells and 13 buffers on the worst path, -28.915 ns). The same paths
+pass in the fanout buffered view, so the violation is the unbuffered net and
+not the logic. The clear and flush now come from one registered copy per
+unit, set from the next drain state so that no cycle moves, but this has
+not been synthesized and timed yet, and the PE array's copy still reaches
+every PE.
 
-The hold violations are all at address pins of the weight SRAM macros, from
-``u_pwr/pwr_wgt_sleep`` and ``u_opf/u_wgt/opf_wgt_rd_addr`` (-0.128 ns at
-worst). The macros need about 0.39 ns of hold at the fast corner, and the
-violations are left to the hold repair of the flow after clock tree
-synthesis.
+The hold violations are all at address pins of SRAM macros: the weight
+banks (from ``u_pwr/pwr_wgt_sleep`` and ``u_opf/u_wgt/opf_wgt_rd_addr``) and
+the DMA buffers (from their pointers, -0.166 ns at worst). The macros need
+about 0.39 ns of hold at the fast corner, and the violations are left to the
+hold repair of the flow after clock tree synthesis.
