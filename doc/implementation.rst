@@ -301,9 +301,9 @@ The machine was loaded far beyond its eight cores during the run, and
 global routing took 38 minutes, most of it in pin access. Detailed routing
 did not complete in the time available, so ``make pnr-check`` has no final
 report to read and the layout has not passed. A second attempt resumed
-detailed routing from the global route with six cores. After 20 minutes its
-first optimization iteration still showed more than 16,000 violations, and
-it was stopped. You can resume the run in the same build folder, where ORFS
+detailed routing from the global route with six cores. Its first optimization
+iteration still had about 13,000 violations at 60% of the design, and it
+was stopped there. You can resume the run in the same build folder, where ORFS
 starts again from the global route.
 
 Gate-level simulation
