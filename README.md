@@ -16,7 +16,7 @@ slave (32-bit) and one level interrupt.
          |wf_regs|<------------------>| wf_cmd  |->| wf_dma  |<--> SoC memory
          +-------+                    +---------+  +---------+
                                         |  slot tokens |    ^
-                          compute cmds  v              v    | stores
+                          compute cmds  v  row counts  v    | stores
          +--------+   operand    +---------+     +---------+
          | wf_opf |<-------------| wf_spad |<----| wf_post |
          +--------+   reads      +---------+     +---------+
@@ -42,110 +42,149 @@ slave (32-bit) and one level interrupt.
 - Job queue of 4, descriptor check, row and weight tiles with double
   buffering, slot tokens between engines, weight prefetch of the next layer,
   and a store fence that waits only for overlapping stores.
-- DMA with up to 8 read and 8 write bursts outstanding, 4 KiB splitting and
-  a skewed bank layout, so loads and stores stream while the array computes.
+- Loads overlap compute: a step waits only for the input row it reads, the
+  next layer's first tile loads while the current layer finishes, and
+  output rows are stored as their row pairs complete.
+- Status records are queued on their own write channel, and a job completes
+  only when every record of it has its OKAY response.
+- DMA with up to 8 read and 8 write bursts outstanding, 4 KiB splitting, data
+  buffers on two-port SRAM macros and a skewed bank layout.
 - 8 activation banks (48 KiB) and 4 weight banks (32 KiB) built from IHP
-  SG13G2 SRAM macros, with per-macro sleep and per-PE clock gating.
+  SG13G2 SRAM macros, with per-macro sleep, per-PE clock gating that follows
+  the masks down the pipeline, and clock-gated post-processor lanes.
 - Abort and AXI errors retire every burst, clear every engine and report the
-  failing layer; per-layer status records with cycle and term counters.
+  failing layer. Per-layer status records carry cycle and term counters.
 
 The interface is specified in `doc/interface.rst`, the design in
-`doc/architecture.rst`, and verification in `doc/verification.rst`. A C
-register header is in `sw/wf_npu_regs.h`.
+`doc/architecture.rst`, verification in `doc/verification.rst`, the
+implementation flow in `doc/implementation.rst`, and the review findings in
+`doc/design_review.rst`. A C register header is in `sw/wf_npu_regs.h`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, `rtl/include` localparam files, `sim.f` and `synth.f` file lists |
-| `dv/` | testbench, unit testbenches, bound checkers, reference model, cases, proofs |
-| `doc/` | specification, architecture, design review, verification |
-| `syn/` | elaboration check, synthesis configuration and constraints |
+| `dv/` | testbench, unit testbenches, bound checkers, reference model, cases, proofs, coverage and mutant scripts |
+| `doc/` | specification, architecture, design review, verification, implementation |
+| `syn/` | elaboration check, synthesis and layout configuration, constraints, timing and report scripts |
 | `sw/` | register header |
 
 ## Running
 
 The test command is `make ci`. It runs lint, elaboration, the unit
-testbenches, the top-level case list, the model self-test and the proofs,
-and ends with a line
-`N passed, N failed`. `.ci/run` installs the Python packages and calls it.
+testbenches, the top-level case list, the model self-test, the proofs,
+coverage and the mutants, prints each step as it runs and ends with a line
+`N passed, N failed`. `.ci/run` installs the Debian and Python packages and
+calls it.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys reads the synthesis build and fails on latches, loops, undriven or multiply driven nets and initial values |
 | `make test-units` | unit testbenches of every unit |
-| `make test-top` | top-level cases of `dv/tests/lists/ci.txt` against the reference model |
-| `make formal` | SymbiYosys proofs of the FIFO, slot tokens, job queue and term serializer |
-| `make targets` | the customer's four targets on the regression list, with PE toggle counts |
-| `make coverage` | line and branch coverage of the unit and top-level tests, and the cover points |
-| `make mutants` | the 29 mutants of `dv/mutants/mutants.tsv`, each against its test |
-| `make synth` | OpenROAD-flow synthesis and OpenSTA at the slow and fast corners |
+| `make test-top` | top-level cases and random jobs of `dv/tests/lists/ci.txt` against the reference model |
+| `make formal` | SymbiYosys proofs of the FIFO, slot tokens, job queue, term serializer, DMA read and write bookkeeping and the store fence |
+| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests, and the cover points |
+| `make mutants` | the mutants of `dv/mutants/mutants.tsv`, each against its test |
+| `make targets` | the customer's four targets on the regression list, with PE toggle counts, speedup and power figures |
+| `make xcheck`, `make xcheck-job` | Icarus run of the RTL from unknown state, checking the ports through reset and one job |
+| `make synth` | hierarchical OpenROAD-flow synthesis of the whole block and OpenSTA at the slow and fast corners |
+| `make pnr`, `make pnr-check` | layout of one unit (`PNR_TOP`, the PE by default) and the check of its reports |
+| `make gate` | gate-level PE netlist: reset from unknown state in Icarus and one top-level case in Verilator |
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python
-3 with NumPy, onnx and onnxruntime.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
+Icarus Verilog, Python 3 with NumPy, onnx and onnxruntime, and for the flow
+targets ORFS with the IHP SG13G2 PDK.
 
 ## Measured results
 
-Every figure below was measured at AXI latency 40 with 20% random
-backpressure on every channel, by the make target named beside it.
+The target figures were measured at AXI latency 40 with 20% random
+backpressure on every channel, by the make target named beside them, on the
+regression list without its 200 random seeds.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
-| Bit-exact output | every test | 45 of 45 cases bit-exact, and onnxruntime agrees with the model on the gesture network | `make targets` |
-| Per-layer cycles against the model | 3% | 95 of 97 layers within 3%, worst 8.6% (fully connected, 12,288 inputs) | `make targets` |
-| DMA stalls on conv layers | 5% | 5 of 89 layers within 5%; 8.6% of all conv cycles; large layers 1.7% to 5.7% | `make targets` |
-| PE register toggles, 50% zeros against dense | 60% | 59.2% | `make targets` |
+| Bit-exact output | every test | 59 of 59 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
+| Per-layer cycles against the model | 3% | missed: 56 of 155 layers over, worst 19.6% (`dw_s2_pad_edge` layer 0.2) | `make targets` |
+| DMA stalls on conv layers | 5% | missed: 81 of 132 conv layers over, 3.4% of all conv cycles | `make targets` |
+| PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
-Synthesis at the slow corner (1.08 V, pre-placement, no wire load, `make
-synth SYNTH_TOP=<unit>`) was run unit by unit. See `doc/implementation.rst`
-for the table. The whole design has not been synthesized.
+| Check | Figure | Target |
+|---|---|---|
+| Line and branch coverage of the RTL | 99.8% of lines, 98.2% of branches, 38 of 41 cover points (measured before the last merges) | `make coverage` |
+| Mutants | 30 live rows: 24 killed, 2 proved equivalent, 1 waived, 3 open | `make mutants` |
+| Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
+| Random jobs | 200 seeds bit-exact (regression list, measured before the last merges), 6 in CI | `make test-top` |
+| Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
+
+Synthesis of the whole block before placement, with the flow's Verilog
+frontend and every module kept (`make synth`): 1,557,821 cells, 111,809 flops, 20.8 mm2 of standard cells and 3.2 mm2 of SRAM macros. With nets above fanout 32 buffered the worst setup slack is +3.153 ns at the slow corner, and hold fails only at SRAM address pins (-0.166 ns). See
+`doc/implementation.rst` for the figures of each unit.
+
+This is not a release. The layout has not been signed off and the DMA stall
+and cycle targets are missed, as listed below.
 
 ## Known issues
 
 Each line is a missed target, a failing or missing check, or a weakness
 found by a probe or by reading the design.
 
-- DMA stalls miss the 5% target on small conv layers. The first input load
-  of a layer and a chained layer's wait for its predecessor's stores cannot
-  be hidden at latency 40; only cascading keeps such maps on chip.
-- Per-layer cycles miss the 3% target on the fully connected layer of
-  12,288 inputs (8.6%), whose weight stream the model does not yet follow,
-  and on very small 1 by 1 layers (up to 30% on a six-layer probe job that is
-  not in the suite).
-- The whole design has not been synthesized. The flat run was stopped in
-  ABC mapping after about two hours, and so was `wf_pe_array` alone.
-  Pre-placement unit timing fails in `wf_tenc` (-1.3 ns, a serializer load
-  enable with a fanout of about 8,000 that ABC buffered as a chain) and
-  holds at the macro data pins of `wf_spad` (-0.09 ns, left to hold repair).
-  The post-processor stall is still one net of about 5,300 loads.
-  Layout (`make pnr`) and gate-level simulation were not run.
-- Status records are written behind the next layer's store, so software may
-  see a record a layer late. The next layer is issued only once the status
-  write of the layer two before it has its response.
-- INT16 outputs drain at about two cycles per pixel at the top level.
-- `wf_pwr` has no unit testbench; bank sleep is checked only by the
-  scratchpad checker in the top-level cases.
-- The fence-table overflow path (a load behind more than 8 outstanding
-  stores) is checked only loosely by the command-processor unit testbench.
-- The testbench is two-state, so no check looks for X on the ports; the
-  radar model writes without backpressure; the write-once check allows a
-  rewrite after the block has read the word.
-- Mutants (`make mutants`): of the 29 rows, 22 are killed (2 by tests added
-  for them), 3 are proved equivalent with eqy and 2 are waived. Two survive:
-  row 6 (the write channel's priority of status records over stores, which
-  the specification does not define, so no test can see it) and row 30 (an
-  out-of-range loop index in `wf_tenc` that is very likely equivalent, but
-  eqy did not finish on that unit). The mutant run is not part of CI: it
-  takes about 40 minutes on 2 cores and fails on the two open rows.
-- Coverage (`make coverage`) was measured on the unit testbenches only:
-  88.1% of line points and 86.8% of branch points, below the 90% target,
-  without the post-processor, whose unit testbench runs into its watchdog in
-  the coverage build (cycle counts differ from the plain build from about
-  cycle 300, which points to a race in that testbench). The top-level
-  coverage build was stopped while still compiling, so the cover
-  points of the test plan were not measured. Coverage is not part of CI.
-- CI (`make ci`) runs lint, elaboration, the unit and top-level tests, the
-  model self-test and the proofs. It took 7 minutes 44 seconds on 8 cores
-  from a fresh clone (18.6 minutes of CPU time), so it exceeds its aim of ten
-  minutes on a 2-core machine.
+- DMA stalls miss the 5% target. The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.4% and conv2 0.4%), but the 12x12 layers of the error and abort cases wait 5.9% to 6.6%, `masks_r6` up to 6.0%, and single-layer cases whose first load no compute can hide wait 15% to 17% (`conv3x3_s2_pad1_int8` 16.2%). The pointwise layer pw4 of the gesture stream waits 8.3% to 8.7%, and the chained 1x1 layers of `chain6_1x1` about 70%. These figures are from `make targets` on the regression list without its random seeds.
+- Per-layer cycles miss the 3% target on 56 of 155 layers (`make targets`, worst 19.6% on `dw_s2_pad_edge` layer 0.2, most others 3% to 10%, with the design faster than the model). The model does not
+  follow stores per completed row pair yet, and six latencies of the
+  command processor (`job_leave`, `desc_ahead`, `desc_pair`, `load_start`,
+  `fc_load_start`, `read_free`) are still port measurements of the earlier
+  design. `post_slot` is assumed, and the lead of the releasing read (4
+  cycles to two steps) is not pinned down by the specification.
+- The layout has not passed. `make pnr` lays out the PE alone (17,490
+  cells), because the other units do not shrink with the array and keep any
+  reduced block above 150,000 cells. Two attempts reached detailed routing;
+  after global routing the worst setup slack was +0.12 ns and hold +0.21 ns
+  at both corners, but detailed routing did not finish DRC-clean in the
+  time available (the second attempt stopped with about 13,000 violations in its first optimization iteration). `make pnr-check` has no final report to read,
+  and the routed netlist has not been simulated.
+- As synthesized, the whole block fails setup at the slow corner on
+  unbuffered high-fanout nets (-28.915 ns, every failing path starting at one drain-state flop of the command processor). The clear now has one registered
+  copy per unit, but the PE array's copy still reaches every PE, and this
+  has not been re-timed. Hold fails only at SRAM address pins
+  (-0.166 ns), left to the flow's hold repair after clock tree synthesis.
+- Area is out of proportion in the PE array (14.0 mm2 of 24.0 mm2), where
+  the exponent histogram of each PE (13,560 cells) dominates. The term
+  encoder, operand fetch, post-processor and DMA were reduced (see
+  `doc/implementation.rst`); the histogram was not.
+- Three mutants survive and stay open (`dv/mutants/open.tsv`): rows 31, 36
+  and 37, all reset values. Row 31 needs a `tb_cmd` check after a store
+  has left the fence table; rows 36 and 37 look unobservable but are not
+  proved.
+- Three cover points are missed (a post-processor wait for its output slot,
+  a push in the cycle of a job start, a second row tile with single input
+  buffering), each with a written reason but no case. Verilator folds the
+  cover points of a generate loop into one point, so combinations of
+  operation and precision, kernel sizes, paddings and error codes are not
+  measured apart.
+- A layer whose producer had more than 8 row tiles finds the producer's
+  first stores gone from the 8-entry store table, so its load waits for
+  every earlier store and gains no overlap.
+- A status record already on the write channel when an earlier layer's
+  error arrives is still written. Its job does not complete.
+- A fully connected layer whose OUT_W field is not 1 never counts completed
+  rows, so its store waits for the full output slot.
+- INT16 outputs drain at about two cycles per pixel at the top level,
+  although the post-processor sustains one pixel per cycle in its unit
+  testbench. The cause is thought to be bank acceptance and is not
+  confirmed.
+- The term encoder starts a last step one cycle after the post-processor's
+  drain acknowledge, which costs one cycle per held pass.
+- The post-processor lanes run on gated clocks. Their hold margin (0.123 ns)
+  was measured with ideal clocks.
+- The testbench memory reports a read that overlaps a write burst still
+  waiting for its response, and no case triggers it, but no fault was
+  planted to show that the report fires.
+- CI runs lint, elaboration, the unit and top-level tests, the model
+  self-test, the proofs, coverage and the mutants. The whole `make ci` has
+  not been timed in one run. On eight cores shared with other builds, lint
+  took 127 s, elaboration 90 s, the unit tests 553 s and the top-level
+  tests 332 s, and the mutant table 1,018 s with three rows at a time. From
+  its parts the run needs about 75 minutes on two cores, above the aim of
+  half an hour.
