@@ -112,7 +112,7 @@ regression list without its 200 random seeds.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line and branch coverage of the RTL | 99.8% of lines, 98.2% of branches, 38 of 41 cover points (measured before the last merges) | `make coverage` |
+| Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points | `make coverage` |
 | Mutants | 30 live rows: 24 killed, 2 proved equivalent, 1 waived, 3 open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 seeds bit-exact (regression list, measured before the last merges), 6 in CI | `make test-top` |
@@ -157,12 +157,11 @@ found by a probe or by reading the design.
   and 37, all reset values. Row 31 needs a `tb_cmd` check after a store
   has left the fence table; rows 36 and 37 look unobservable but are not
   proved.
-- Three cover points are missed (a post-processor wait for its output slot,
-  a push in the cycle of a job start, a second row tile with single input
-  buffering), each with a written reason but no case. Verilator folds the
-  cover points of a generate loop into one point, so combinations of
-  operation and precision, kernel sizes, paddings and error codes are not
-  measured apart.
+- One cover point is missed: a job push in the exact cycle in which a
+  queued job starts, because the scripts place their pushes by time. It has
+  a written reason but no case. Verilator folds the cover points of a
+  generate loop into one point, so combinations of operation and precision,
+  kernel sizes, paddings and error codes are not measured apart.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
@@ -189,7 +188,8 @@ found by a probe or by reading the design.
 - CI runs lint, elaboration, the unit and top-level tests, the model
   self-test, the proofs, coverage and the mutants. The whole `make ci` has
   not been timed in one run. On eight cores shared with other builds, lint
-  took 127 s, elaboration 90 s, the unit tests 553 s and the top-level
-  tests 332 s, and the mutant table 1,018 s with three rows at a time. From
+  took 127 s, elaboration 90 s, the unit tests 553 s, the top-level tests
+  332 s and coverage 606 s, and the mutant table 1,018 s with three rows at
+  a time. From
   its parts the run needs about 75 minutes on two cores, above the aim of
   half an hour.
