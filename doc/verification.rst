@@ -946,25 +946,25 @@ reason in ``dv/coverage/cover_reasons.txt``, or the target fails.
 Results
 ~~~~~~~
 
-The figures below were measured by the commands of ``make coverage``, run
-one after the other on the shared build machine. Every one of the 32 cases
-of the CI list and every unit testbench passed, so all 39 runs count.
+The figures below were measured by ``make coverage`` inside a run of
+``.ci/run`` on the merged design (606 s on a shared eight-core machine).
+Every case of the CI list and every unit testbench passed, so every run
+counts.
 
 =========== ============= ============= ==========
 Scope       Line          Branch        Excluded
 =========== ============= ============= ==========
-RTL         99.8%         98.2%         9 points
-            (2,521/2,527) (6,875/7,001)
+RTL         99.9%         98.8%         9 points
+            (2,702/2,704) (7,395/7,482)
 =========== ============= ============= ==========
 
-The missed line points are in ``wf_cmd.v`` (4) and ``wf_opf_walk.v`` (2),
-and the least covered file for branches is ``wf_sram_model.v`` (91%). The
-table per file is in ``$BUILD/coverage/report/coverage.txt``.
+The two missed line points are in ``wf_opf_walk.v``, and the least covered
+file for branches is ``wf_sram_model.v`` (91%). The table per file is in
+``$BUILD/coverage/report/coverage.txt``.
 
-38 of the 41 cover points were hit. The three missed ones, with their
-reasons in ``dv/coverage/cover_reasons.txt``, are a post-processor wait for
-its output slot, a push in the cycle of a job start, and a second row tile
-with single input buffering. Each still needs a case. Note that Verilator
+40 of the 41 cover points were hit. The missed one, with its reason in
+``dv/coverage/cover_reasons.txt``, is a push in the cycle of a job start,
+which needs a case that times a push to a job start. Note that Verilator
 folds the instances of a ``cover property`` inside a generate loop into one
 point, so the points of each loop (operation and precision, kernel sizes,
 paddings, error codes, column blocks) count as hit when any one of their
