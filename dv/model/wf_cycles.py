@@ -35,6 +35,7 @@ class Latencies:
     release_ahead: int = 2
     release_address: int = 7
     post_fill: int = 18
+    row_done: int = 17
     store_lead: int = 27
     cascade_done: int = 0
     cascade_lead: int = 5
@@ -111,39 +112,41 @@ class WriteChannel:
         self.buffered = deque()
         self.outstanding = deque()
 
-    def store(self, ready, runs):
-        """Issue the bursts of one store and return the last address and the last response."""
+    def store(self, rows):
+        """Issue the bursts of one store, given (ready, runs) per row, and return the last
+        address and the last response."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
-        read = max(ready, self.read_next)
-        last_aw = ready
-        response = ready
-        for addr, words in runs:
-            for _, beats in bursts(addr, words):
+        read = self.read_next
+        last_aw = response = min((ready for ready, _ in rows), default=self.read_next)
+        for ready, runs in rows:
+            read = max(read, ready)
+            for addr, words in runs:
+                for _, beats in bursts(addr, words):
 
-                # Read the burst from the scratchpad into the 64-beat buffer
-                while self.buffered and sum(b for _, b in self.buffered) + beats > WRITE_BEATS:
-                    read = max(read, self.buffered.popleft()[0])
-                read += beats
+                    # Read the burst from the scratchpad into the 64-beat buffer
+                    while self.buffered and sum(b for _, b in self.buffered) + beats > WRITE_BEATS:
+                        read = max(read, self.buffered.popleft()[0])
+                    read += beats
 
-                # Address only a fully buffered burst, within 8 outstanding
-                t = max(read, self.aw_free)
-                while self.outstanding and self.outstanding[0] <= t:
-                    self.outstanding.popleft()
-                if len(self.outstanding) >= WRITE_BURSTS:
-                    t = max(t, self.outstanding.popleft())
-                t_aw = t + wait
-                self.aw_free = t_aw + 1.0
-                first = max(t_aw + 1.0 + wait, self.w_next)
-                last = first + (beats - 1) / lat.ready_rate
-                self.w_next = last + 1.0 / lat.ready_rate
-                self.buffered.append((last, beats))
+                    # Address only a fully buffered burst, within 8 outstanding
+                    t = max(read, self.aw_free)
+                    while self.outstanding and self.outstanding[0] <= t:
+                        self.outstanding.popleft()
+                    if len(self.outstanding) >= WRITE_BURSTS:
+                        t = max(t, self.outstanding.popleft())
+                    t_aw = t + wait
+                    self.aw_free = t_aw + 1.0
+                    first = max(t_aw + 1.0 + wait, self.w_next)
+                    last = first + (beats - 1) / lat.ready_rate
+                    self.w_next = last + 1.0 / lat.ready_rate
+                    self.buffered.append((last, beats))
 
-                # The memory answers a latency after the address, once every beat is in
-                done = max(t_aw + lat.axi_latency, last + 1.0) + wait
-                self.outstanding.append(done)
-                last_aw = max(last_aw, t_aw)
-                response = max(response, done)
+                    # The memory answers a latency after the address, once every beat is in
+                    done = max(t_aw + lat.axi_latency, last + 1.0) + wait
+                    self.outstanding.append(done)
+                    last_aw = max(last_aw, t_aw)
+                    response = max(response, done)
         self.read_next = read
         return last_aw, response
 
@@ -181,7 +184,7 @@ class Unit:
 @dataclass(eq=False)
 class StoreItem:
     layer: int
-    runs: list
+    rows: list
     byte_lo: int
     byte_hi: int
     fill_unit: int
@@ -189,17 +192,31 @@ class StoreItem:
     response: float = None
 
 
-def store_runs(layer, y_lo, y_hi):
-    """Return the contiguous word runs of the stored rows [y_lo, y_hi)."""
-    runs = []
+def row_runs(layer, y):
+    """Return the contiguous word runs of stored row y."""
     wpp = layer.out_wpp
-    for y in range(y_lo, y_hi):
-        row = layer.out_addr + 8 * y * layer.out_pitch
-        if layer.out_pix == wpp:
-            runs.append((row, layer.st_w * wpp))
+    row = layer.out_addr + 8 * y * layer.out_pitch
+    if layer.out_pix == wpp:
+        return [(row, layer.st_w * wpp)]
+    return [(row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w)]
+
+
+def tile_rows(layer, y_lo, y_hi, pair_end):
+    """Return (stored row, unit that completes it) for a row tile, None for the full slot.
+
+    A completed row pair gives two stored rows, or one pooled row, and the
+    tile's last stored row waits for the full slot.
+    """
+    rows = []
+    for y in range(y_lo, y_hi, 2):
+        if layer.pool:
+            if y + 1 < y_hi and (y >> 1) < layer.st_h:
+                rows.append((y >> 1, pair_end[y]))
         else:
-            runs.extend((row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w))
-    return runs
+            rows.extend((r, pair_end[y]) for r in range(y, min(y + 2, y_hi)))
+    if rows:
+        rows[-1] = (rows[-1][0], None)
+    return rows
 
 
 def pass_row_needs(layer, record, lengths, first_row):
@@ -256,6 +273,7 @@ class JobModel:
         self.layer_units = []
         self.layer_stores = [[] for _ in range(count)]
         self.fill_time = {}
+        self.row_time = {}
         self.slot_release = {}
         self.ring_release = [None, None]
         self.ring_index = 0
@@ -338,6 +356,7 @@ class JobModel:
 
             # Run the passes of every weight tile
             last_unit = None
+            pair_end = {}
             streaming = in_item is not None and bool(in_item.runs)
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
@@ -352,6 +371,7 @@ class JobModel:
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
                     unit.before_last = [int(x) for x in lengths[-3:-1]]
+                    pair_end[record.y] = unit.index
                     if streaming:
                         unit.rows_from = in_item
                         unit.row_needs = pass_row_needs(layer, record, lengths, lo)
@@ -380,11 +400,13 @@ class JobModel:
             if layer.casout:
                 self.slot_release[out_slot] = None
                 continue
+            rows = [(row_runs(layer, y), unit) for y, unit in
+                    tile_rows(layer, y_lo, y_hi, pair_end)]
             if layer.pool:
                 s_lo, s_hi = y_lo >> 1, min(y_hi >> 1, layer.st_h)
             else:
                 s_lo, s_hi = y_lo, y_hi
-            store = StoreItem(m, store_runs(layer, s_lo, s_hi),
+            store = StoreItem(m, rows,
                               layer.out_addr + 8 * s_lo * layer.out_pitch,
                               layer.out_addr + 8 * s_hi * layer.out_pitch, last_unit.index)
             self.stores.append(store)
@@ -436,7 +458,7 @@ class JobModel:
                 step += 1
         last_unit = self.units[-1]
         self.slot_release[layer.in_a] = ("unit", last_unit.index)
-        store = StoreItem(m, [(layer.out_addr, layer.out_wpp)], layer.out_addr,
+        store = StoreItem(m, [([(layer.out_addr, layer.out_wpp)], None)], layer.out_addr,
                           layer.out_addr + 8 * layer.out_wpp, last_unit.index)
         self.stores.append(store)
         self.layer_stores[m].append(store)
@@ -670,6 +692,7 @@ class JobModel:
                 self.post_free = ack
                 self.acks.append(ack)
                 self.fill_time[unit.index] = ack + lat.post_fill
+                self.row_time[unit.index] = ack + lat.row_done
             self.unit_cursor += 1
             self._issue_stores()
 
@@ -679,8 +702,13 @@ class JobModel:
             if store.fill_unit >= self.unit_cursor:
                 return
             lat = self.lat
-            ready = self.fill_time[store.fill_unit] + lat.store_lead
-            last_aw, response = self.wr.store(ready, store.runs)
+            fill = self.fill_time[store.fill_unit]
+            rows = [(fill if unit is None else min(self.row_time[unit], fill), runs)
+                    for runs, unit in store.rows]
+            if not rows:
+                rows = [(fill, [])]
+            last_aw, response = self.wr.store([(ready + lat.store_lead, runs)
+                                               for ready, runs in rows])
             store.release = last_aw + 1
             store.response = response
             self.store_cursor += 1

@@ -81,6 +81,7 @@ module wf_tb_wr_mon (
   int reads_fd = 0;
   int irq_fd = 0;
   int power_fd = 0;
+  int trace_fd = 0;
   longint write_beats = 0;
   longint read_bursts = 0;
   longint write_bursts = 0;
@@ -121,6 +122,7 @@ module wf_tb_wr_mon (
     reads_fd = $fopen({dir, "/reads.log"}, "w");
     irq_fd = $fopen({dir, "/irq.log"}, "w");
     power_fd = $fopen({dir, "/power.log"}, "w");
+    if ($test$plusargs("axi_trace")) trace_fd = $fopen({dir, "/axi.log"}, "w");
   endfunction
 
   function automatic void log_burst(input string resp);
@@ -156,6 +158,8 @@ module wf_tb_wr_mon (
     if (reads_fd != 0) $fclose(reads_fd);
     if (irq_fd != 0) $fclose(irq_fd);
     if (power_fd != 0) $fclose(power_fd);
+    if (trace_fd != 0) $fclose(trace_fd);
+    trace_fd = 0;
     writes_fd = 0;
     reads_fd = 0;
     irq_fd = 0;
@@ -369,6 +373,15 @@ module wf_tb_wr_mon (
       if (bvalid && bready) begin
         if (done_q.size() != 0) log_burst($sformatf("%0d", bresp));
       end
+    end
+
+    // Trace every handshake when asked
+    if (rst_n && trace_fd != 0) begin
+      if (arvalid && arready) $fdisplay(trace_fd, "%0d AR %08h %0h", cycle, araddr, arlen);
+      if (rvalid && rready) $fdisplay(trace_fd, "%0d R %0d", cycle, rlast);
+      if (awvalid && awready) $fdisplay(trace_fd, "%0d AW %08h %0h", cycle, awaddr, awlen);
+      if (wvalid && wready) $fdisplay(trace_fd, "%0d W", cycle);
+      if (bvalid && bready) $fdisplay(trace_fd, "%0d B %0d", cycle, bresp);
     end
 
     // Publish the slots of open layers
