@@ -209,7 +209,21 @@ class Case:
                      "layers": job["layers"][:len(job["schedules"])],
                      "schedules": job["schedules"], "push_time": job["push_time"]}
                     for job in runnable]
-            results = iter(JobModel(jobs, self.lat).run())
+
+            # The descriptor that fails is fetched ahead as well
+            failing = None
+            for job in self.jobs:
+                if not job["run"] or job["phase"] != phase:
+                    continue
+                if len(job["schedules"]) < len(job["layers"]):
+                    if not job["schedules"]:
+                        jobs.append({"desc_addr": job["desc_addr"], "layers": [],
+                                     "schedules": [], "push_time": job["push_time"]})
+                        failing = (len(jobs) - 1, 0)
+                    else:
+                        failing = (runnable.index(job), len(job["schedules"]))
+                    break
+            results = iter(JobModel(jobs, self.lat, failing).run())
             for job in runnable:
                 for index in range(len(job["schedules"])):
                     cycles[(id(job), index)] = next(results)

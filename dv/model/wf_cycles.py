@@ -26,6 +26,8 @@ class Latencies:
     load_start: int = 36
     fc_load_start: int = 25
     ar_spacing: int = 3
+    ar_next: int = 5
+    ar_next_input: int = 15
     read_free: int = 2
     step_lead: int = 10
     wait_origin: int = 6
@@ -36,7 +38,7 @@ class Latencies:
     release_address: int = 7
     post_fill: int = 18
     row_done: int = 17
-    store_lead: int = 27
+    store_lead: int = 2
     cascade_done: int = 0
     cascade_lead: int = 5
     entry_free: int = 3
@@ -71,14 +73,15 @@ def bursts(addr, words):
 class ReadChannel:
     def __init__(self, lat):
         self.lat = lat
-        self.ar_free = 0.0
+        self.ar_last = -1e9
         self.r_next = 0.0
         self.outstanding = deque()
 
-    def burst(self, ready, beats):
+    def burst(self, ready, beats, spacing):
+        """Issue one burst no earlier than spacing cycles after the previous address."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
-        t = max(ready, self.ar_free)
+        t = max(ready, self.ar_last + spacing)
 
         # Keep within 8 bursts and 64 buffered beats, freed beat by beat
         while self.outstanding and self.outstanding[0][1] <= t:
@@ -95,7 +98,7 @@ class ReadChannel:
 
         # Issue the address, then stream the beats in order
         t_ar = t + wait
-        self.ar_free = t_ar + lat.ar_spacing
+        self.ar_last = t_ar
         first = max(t_ar + lat.axi_latency + wait, self.r_next)
         last = first + (beats - 1) / lat.ready_rate
         self.r_next = last + 1.0 / lat.ready_rate
@@ -246,7 +249,9 @@ def input_rows(layer, y_lo, y_hi):
 class JobModel:
     """Predict per-layer cycles of the jobs of one case, all pushed at once."""
 
-    def __init__(self, jobs, lat=None):
+    def __init__(self, jobs, lat=None, failing=None):
+        """failing is (job index, layer index) of a descriptor that is fetched after the
+        modelled layers and fails its check, or None."""
         self.lat = lat or Latencies()
         self.layers = []
         self.job_of = []
@@ -258,6 +263,13 @@ class JobModel:
                 self.job_of.append(job_index)
                 self.first_in_job.append(index == 0)
                 self.desc_addr.append(job["desc_addr"] + 64 * index)
+
+        # Fetch a failing descriptor ahead like any other
+        if failing is not None:
+            job_index, index = failing
+            self.job_of.append(job_index)
+            self.first_in_job.append(index == 0)
+            self.desc_addr.append(jobs[job_index]["desc_addr"] + 64 * index)
         self.push_time = [job.get("push_time", 0) for job in jobs]
         self.rd = ReadChannel(self.lat)
         self.wr = WriteChannel(self.lat)
@@ -277,7 +289,7 @@ class JobModel:
         self.slot_release = {}
         self.ring_release = [None, None]
         self.ring_index = 0
-        desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(count)]
+        desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(len(self.desc_addr))]
         bodies = []
         for m, (layer, schedule) in enumerate(self.layers):
             body = []
@@ -292,7 +304,7 @@ class JobModel:
         # Fetch every descriptor one layer ahead, across jobs as well
         self.reads = [desc[0]]
         for m in range(count):
-            if m + 1 < count:
+            if m + 1 < len(desc):
                 self.reads.append(desc[m + 1])
             self.reads.extend(bodies[m])
         self.desc_item = desc
@@ -570,7 +582,7 @@ class JobModel:
         layer = self.layers[m][0]
         setup = lat.fc_load_start if layer.op == OP_FC else lat.load_start
         t = self._check(m) + setup
-        if layer.casout and m + 1 < len(self.layers):
+        if layer.casout and m + 1 < len(self.desc_item):
             t = max(t, self._check(m + 1) + setup)
 
         # Wait for the layer entry that layer m - 2 frees when it completes
@@ -614,9 +626,11 @@ class JobModel:
                         t = max(t, store.response)
             done = t
             item.run_done = []
+            spacing = lat.ar_next_input if item.kind in ("act", "fcin") else lat.ar_next
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
-                    done = max(done, self.rd.burst(t, beats))
+                    done = max(done, self.rd.burst(t, beats, spacing))
+                    spacing = lat.ar_spacing
                 item.run_done.append(done)
             item.done = done
             self.read_cursor += 1
