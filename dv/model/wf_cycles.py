@@ -4,13 +4,14 @@ import sys
 from collections import deque
 from dataclasses import dataclass, field
 
-from wf_layer import OP_FC, WGT_SLOT_WORDS, ceil_div
+from wf_layer import OP_DWCONV, OP_FC, WGT_SLOT_WORDS, ceil_div
 
 MAX_BEATS = 16
 READ_BURSTS = 8
 READ_BEATS = 64
 WRITE_BURSTS = 8
 WRITE_BEATS = 64
+STATUS_BEATS = 4
 
 
 @dataclass
@@ -18,31 +19,39 @@ class Latencies:
     """Memory settings and block latencies in cycles, as the verification guide lists them."""
     axi_latency: int = 40
     ready_rate: float = 0.8
-    cmd_start: int = 1
-    desc_fetch: int = 7
-    job_leave: int = 17
-    desc_ahead: int = 17
+    cmd_start: int = 2
+    desc_fetch: int = 6
+    desc_check: int = 11
+    desc_ahead: int = 6
     desc_pair: int = 8
-    load_start: int = 36
-    fc_load_start: int = 25
+    check_after: int = 10
+    job_leave: int = 1
+    load_start: int = 13
+    fc_load_start: int = 14
     ar_spacing: int = 3
     ar_next: int = 5
     ar_next_input: int = 15
-    read_free: int = 2
+    read_free: int = 3
     step_lead: int = 10
+    read_step: int = 4
+    read_issue: float = 1.5
+    read_window: int = 4
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
     release_read: int = 4
-    release_ahead: int = 2
     release_address: int = 7
+    post_slot: int = 5
+    store_release: int = 7
     post_fill: int = 18
     row_done: int = 17
     store_lead: int = 2
+    store_read: int = 5
+    status_address: int = 10
     cascade_done: int = 0
     cascade_lead: int = 5
-    entry_free: int = 3
-    post_slot: int = 2
+    entry_free: int = 4
+    entry_free_cascade: int = 2
 
 
 @dataclass
@@ -114,16 +123,54 @@ class WriteChannel:
         self.read_next = 0.0
         self.buffered = deque()
         self.outstanding = deque()
+        self.records = deque()
 
-    def store(self, rows):
-        """Issue the bursts of one store, given (ready, runs) per row, and return the last
-        address and the last response."""
+    def record(self, ready):
+        """Queue a status record that may be addressed from cycle ready on."""
+        self.records.append(ready)
+
+    def _address(self, ready, beats):
+        """Address one burst from cycle ready and return its first and last W beat and its
+        response."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
+        t = max(ready, self.aw_free)
+        while self.outstanding and self.outstanding[0] <= t:
+            self.outstanding.popleft()
+        if len(self.outstanding) >= WRITE_BURSTS:
+            t = max(t, self.outstanding.popleft())
+        t_aw = t + wait
+        self.aw_free = t_aw + 1.0
+        first = max(t_aw + 1.0 + wait, self.w_next)
+        last = first + (beats - 1) / lat.ready_rate
+        self.w_next = last + 1.0 / lat.ready_rate
+
+        # The memory answers a latency after the address, once every beat is in
+        done = max(t_aw + lat.axi_latency, last + 1.0) + wait
+        self.outstanding.append(done)
+        return first, last, done
+
+    def _records_before(self, t):
+        """Address the status records that wait at a burst boundary before cycle t."""
+        while self.records and self.records[0] <= max(t, self.aw_free):
+            self._address(self.records.popleft(), STATUS_BEATS)
+
+    def flush(self):
+        while self.records:
+            self._address(self.records.popleft(), STATUS_BEATS)
+
+    def store(self, rows):
+        """Issue the bursts of one store, given (ready, runs) per row, and return its last
+        scratchpad read request and its last response.
+
+        The store sequencer waits at each row's first burst and requests the row
+        store_lead cycles after the row is ready and the sequencer has arrived.
+        """
+        lat = self.lat
         read = self.read_next
-        last_aw = response = min((ready for ready, _ in rows), default=self.read_next)
+        last_read = response = max((ready for ready, _ in rows), default=self.read_next)
         for ready, runs in rows:
-            read = max(read, ready)
+            read = max(read + lat.store_lead, ready + lat.store_lead)
             for addr, words in runs:
                 for _, beats in bursts(addr, words):
 
@@ -131,27 +178,16 @@ class WriteChannel:
                     while self.buffered and sum(b for _, b in self.buffered) + beats > WRITE_BEATS:
                         read = max(read, self.buffered.popleft()[0])
                     read += beats
+                    last_read = read - 1
 
-                    # Address only a fully buffered burst, within 8 outstanding
-                    t = max(read, self.aw_free)
-                    while self.outstanding and self.outstanding[0] <= t:
-                        self.outstanding.popleft()
-                    if len(self.outstanding) >= WRITE_BURSTS:
-                        t = max(t, self.outstanding.popleft())
-                    t_aw = t + wait
-                    self.aw_free = t_aw + 1.0
-                    first = max(t_aw + 1.0 + wait, self.w_next)
-                    last = first + (beats - 1) / lat.ready_rate
-                    self.w_next = last + 1.0 / lat.ready_rate
+                    # Address only a fully buffered burst, behind any waiting status record
+                    buffered = last_read + lat.store_read + 1
+                    self._records_before(buffered)
+                    _, last, done = self._address(buffered, beats)
                     self.buffered.append((last, beats))
-
-                    # The memory answers a latency after the address, once every beat is in
-                    done = max(t_aw + lat.axi_latency, last + 1.0) + wait
-                    self.outstanding.append(done)
-                    last_aw = max(last_aw, t_aw)
                     response = max(response, done)
         self.read_next = read
-        return last_aw, response
+        return last_read, response
 
 
 @dataclass(eq=False)
@@ -180,6 +216,8 @@ class Unit:
     rows_from: ReadItem = None
     row_needs: list = field(default_factory=list)
     before_last: list = field(default_factory=list)
+    planes: int = 1
+    ready_last: float = 0.0
     body_end: float = None
     end: float = None
 
@@ -191,7 +229,7 @@ class StoreItem:
     byte_lo: int
     byte_hi: int
     fill_unit: int
-    release: float = None
+    last_read: float = None
     response: float = None
 
 
@@ -301,11 +339,17 @@ class JobModel:
             self.layer_units.append((first_unit, len(self.units)))
             bodies.append(body)
 
-        # Fetch every descriptor one layer ahead, across jobs as well
+        # Read each descriptor ahead of the loads of the layer whose hand-over requests it
+        ahead = [[] for _ in range(count)]
+        for k in range(1, len(desc)):
+            trigger = k - 1
+            if (not self.first_in_job[k] and self._casout(k - 1) and self._same_job(k - 2, k)
+                    and self._casout(k - 2)):
+                trigger = k - 2
+            ahead[trigger].append(desc[k])
         self.reads = [desc[0]]
         for m in range(count):
-            if m + 1 < len(desc):
-                self.reads.append(desc[m + 1])
+            self.reads.extend(ahead[m])
             self.reads.extend(bodies[m])
         self.desc_item = desc
 
@@ -323,8 +367,12 @@ class JobModel:
         return item, slot
 
     def _new_unit(self, m, duration, pixels, pass_end, last):
-        unit = Unit(len(self.units), m, duration, pixels, pass_end, last,
-                    self.layers[m][0].out16)
+        layer = self.layers[m][0]
+        unit = Unit(len(self.units), m, duration, pixels, pass_end, last, layer.out16)
+        if layer.op == OP_DWCONV:
+            unit.planes = 2 if layer.act16 else 1
+        else:
+            unit.planes = min(layer.wpc, layer.in_wpp)
         self.units.append(unit)
         return unit
 
@@ -382,7 +430,7 @@ class JobModel:
                                                record.first_step + record.steps]
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
-                    unit.before_last = [int(x) for x in lengths[-3:-1]]
+                    unit.before_last = [int(x) for x in lengths[-5:-1]]
                     pair_end[record.y] = unit.index
                     if streaming:
                         unit.rows_from = in_item
@@ -488,7 +536,7 @@ class JobModel:
         self.slot_wait = (0.0, 0.0)
         self.prev_end = 0.0
         self.layer_start = {}
-        self.issue_time = {}
+        self.taken_time = {}
         self.completion = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
@@ -501,33 +549,38 @@ class JobModel:
         return self.result
 
     def _event(self, event):
+        """Return the first read address of a load that waits for a slot release."""
         kind, target = event
+        lat = self.lat
         if kind == "unit":
-            self._advance_units(target)
-            unit = self.units[target]
-            return self._release(unit)
+            return self._release(self.units[target]) + lat.release_address
         self._advance_store(target)
-        return target.release
+        return target.last_read + lat.store_release + lat.release_address - lat.post_slot
 
     def _slot_free(self, event):
-        """Return the cycle in which a slot's earlier user releases it."""
+        """Return the first pixel cycle of a pass that waits for a slot release."""
         kind, target = event
+        lat = self.lat
         if kind == "unit":
-            self._advance_units(target)
-            return self._release(self.units[target]) - self.lat.release_address
+            return self._release(self.units[target]) + lat.post_slot
         self._advance_store(target)
-        return target.release
+        return target.last_read + lat.store_release
 
     def _release(self, unit):
-        """Return the first read address of a load that waits for the slot a step releases.
+        """Return the last operand read request of the releasing step.
 
-        The operand fetch requests the releasing step's last read up to
-        release_ahead steps ahead of it, and at least release_read cycles before it.
+        The reads of step i start once step i - 4 has started and the reads of
+        step i - 1 are done, or later when its operands arrive, and come at
+        least release_read cycles before the step.
         """
         lat = self.lat
-        start = unit.end - unit.last
-        back = lat.release_ahead
+        self._advance_units(unit.index)
+        last_start = unit.end - unit.last
+
+        # Walk back to the start of step i - 4
+        back = lat.read_window
         current = unit
+        start = last_start
         body_end = unit.body_end
         while back > 0:
             for length in reversed(current.before_last):
@@ -542,54 +595,70 @@ class JobModel:
             start = current.end - current.last
             body_end = current.body_end
             back -= 1
-        return start - lat.release_read + lat.release_address
+        spread = 2 * (unit.planes - 1)
+        request = max(start + lat.read_issue + spread, unit.ready_last - lat.read_step)
+        return min(request, last_start - lat.release_read)
 
     def _start(self, m):
         if m not in self.layer_start:
             if self.first_in_job[m]:
 
-                # A queued job leaves the queue once its first descriptor is requested
+                # A queued job leaves the queue once the last layer ahead of it is taken
                 t = float(self.push_time[self.job_of[m]] + self.lat.cmd_start)
                 if m >= 1:
-                    t = max(t, self._request(m) + self.lat.job_leave)
+                    t = max(t, self._taken(m - 1) + self.lat.job_leave)
             else:
                 t = self._completion(m - 1)
             self.layer_start[m] = t
         return self.layer_start[m]
 
-    def _request(self, m):
-        """Return the cycle from which the descriptor of layer m can be read."""
+    def _casout(self, m):
+        return 0 <= m < len(self.layers) and self.layers[m][0].casout
+
+    def _same_job(self, a, b):
+        return a >= 0 and self.job_of[a] == self.job_of[b]
+
+    def _request(self, k):
+        """Return ARVALID of the descriptor read of layer k."""
         lat = self.lat
-        if m == 0:
-            return self._start(0) + lat.desc_fetch
-        if self.layers[m - 1][0].casout:
-            t = self._check(m - 1) + lat.desc_pair
-        else:
-            setup = lat.fc_load_start if self.layers[m - 1][0].op == OP_FC else lat.load_start
-            t = self._issue(m - 1) - (setup - lat.desc_ahead)
-        if self.first_in_job[m]:
-            t = max(t, self.push_time[self.job_of[m]] + lat.cmd_start + lat.desc_fetch)
-        return t
+        if self.first_in_job[k]:
+            return self._start(k) + lat.desc_fetch
+
+        # A CASOUT layer reads the next descriptor for its own check
+        if not self._casout(k - 1):
+            return self._taken(k - 1) + lat.desc_ahead
+        if self._same_job(k - 2, k) and self._casout(k - 2):
+            return self._taken(k - 2) + lat.desc_ahead
+        return self._check(k - 1) + lat.desc_pair
 
     def _check(self, m):
         self._advance_reads(self.desc_item[m])
         return self.desc_item[m].done
 
-    def _issue(self, m):
-        if m in self.issue_time:
-            return self.issue_time[m]
+    def _taken(self, m):
+        """Return the cycle in which the sequencer takes layer m."""
+        if m in self.taken_time:
+            return self.taken_time[m]
         lat = self.lat
-        layer = self.layers[m][0]
-        setup = lat.fc_load_start if layer.op == OP_FC else lat.load_start
-        t = self._check(m) + setup
-        if layer.casout and m + 1 < len(self.desc_item):
-            t = max(t, self._check(m + 1) + setup)
+        checked = m + 1 if self._casout(m) and m + 1 < len(self.desc_item) else m
+        t = self._check(checked) + lat.desc_check
+
+        # Check only after the layer ahead is taken
+        if m >= 1:
+            t = max(t, self._taken(m - 1) + lat.check_after)
 
         # Wait for the layer entry that layer m - 2 frees when it completes
         if m >= 2:
-            t = max(t, self._completion(m - 2) + lat.entry_free)
-        self.issue_time[m] = t
+            free = lat.entry_free_cascade if self._casout(m - 2) else lat.entry_free
+            t = max(t, self._completion(m - 2) + free)
+        self.taken_time[m] = t
         return t
+
+    def _issue(self, m):
+        """Return ARVALID of the first load of layer m."""
+        lat = self.lat
+        setup = lat.fc_load_start if self.layers[m][0].op == OP_FC else lat.load_start
+        return self._taken(m) + setup
 
     def _completion(self, m):
         if m not in self.completion:
@@ -664,6 +733,7 @@ class JobModel:
             # Wait step by step for the input rows as they land
             cursor = begin
             position = 0
+            unit.ready_last = data_ready
             if unit.rows_from is not None:
                 self._advance_reads(unit.rows_from)
                 landed = unit.rows_from.run_done
@@ -671,15 +741,16 @@ class JobModel:
                     cursor += offset - position
                     position = offset
                     ready = landed[row] + lat.step_lead
+                    unit.ready_last = max(unit.ready_last, ready)
                     if ready > cursor:
                         self.result[m].dma_wait += ready - cursor
                         cursor = ready
 
-            # Hold the last step of a pass until every earlier pass is acknowledged
+            # Hold the last step of a pass until the cycle after every earlier pass is acknowledged
             body_end = cursor + unit.duration - unit.last - position
             last_begin = body_end
             if unit.pass_end and self.acks:
-                last_begin = max(body_end, self.acks[-1])
+                last_begin = max(body_end, self.acks[-1] + 1)
 
             # Count the part of the hold in which the post-processor waited for its slot
             slot_lo, slot_hi = self.slot_wait
@@ -702,8 +773,8 @@ class JobModel:
                     slot_free = max(slot_free, self._slot_free(event) + lat.post_slot)
                 self.post_gate = []
                 self.slot_wait = (post_begin, slot_free)
-                ack = slot_free + cycles + lat.post_ack
-                self.post_free = ack
+                ack = slot_free + cycles - 1 + lat.post_ack
+                self.post_free = slot_free + cycles
                 self.acks.append(ack)
                 self.fill_time[unit.index] = ack + lat.post_fill
                 self.row_time[unit.index] = ack + lat.row_done
@@ -721,11 +792,14 @@ class JobModel:
                     for runs, unit in store.rows]
             if not rows:
                 rows = [(fill, [])]
-            last_aw, response = self.wr.store([(ready + lat.store_lead, runs)
-                                               for ready, runs in rows])
-            store.release = last_aw + 1
+            last_read, response = self.wr.store(rows)
+            store.last_read = last_read
             store.response = response
             self.store_cursor += 1
+
+            # Queue the status record once the layer's last store has its response
+            if store is self.layer_stores[store.layer][-1]:
+                self.wr.record(response + lat.status_address)
 
     def _advance_store(self, store):
         if store.response is None:
