@@ -32,7 +32,7 @@ class Latencies:
     ar_next: int = 5
     ar_next_input: int = 15
     read_free: int = 3
-    step_lead: int = 10
+    row_land: int = 6
     read_step: int = 4
     read_issue: float = 1.5
     read_window: int = 4
@@ -49,7 +49,7 @@ class Latencies:
     store_read: int = 5
     status_address: int = 10
     cascade_done: int = 0
-    cascade_lead: int = 5
+    cascade_lead: float = 1.5
     entry_free: int = 4
     entry_free_cascade: int = 2
 
@@ -712,15 +712,18 @@ class JobModel:
             first_of_layer = unit.index == self.layer_units[m][0]
 
             # Wait for operands and cascaded input
+            reads = 2 * (unit.planes - 1) + lat.read_step
+            lead = lat.row_land + reads
             data_ready = 0.0
             for item in unit.reads:
                 self._advance_reads(item)
-                data_ready = max(data_ready, item.done + lat.step_lead)
+                data_ready = max(data_ready, item.done + lead)
             if unit.cascade_from >= 0:
                 _, producer_end = self.layer_units[unit.cascade_from]
-                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.cascade_lead)
+                data_ready = max(data_ready,
+                                 self.fill_time[producer_end - 1] + lat.cascade_lead + reads)
             if first_of_layer:
-                data_ready = max(data_ready, self._issue(m) + lat.step_lead)
+                data_ready = max(data_ready, self._issue(m) + lead)
             self.post_gate.extend(event for event in unit.release if event is not None)
             free = self.prev_end
             begin = max(free, data_ready)
@@ -740,7 +743,7 @@ class JobModel:
                 for offset, row in unit.row_needs:
                     cursor += offset - position
                     position = offset
-                    ready = landed[row] + lat.step_lead
+                    ready = landed[row] + lead
                     unit.ready_last = max(unit.ready_last, ready)
                     if ready > cursor:
                         self.result[m].dma_wait += ready - cursor
