@@ -54,114 +54,152 @@ Cycle model
 The cycle model replays the jobs of a case in program order. Each engine is
 a server that takes its next item as soon as its inputs are ready, and an
 item that depends on another engine advances that engine first. Times count
-from the cycle after the JOB_PUSH write, where the block starts the first
-layer of a job that finds the block idle.
+from the APB access phase of the JOB_PUSH write. The rules are those of the
+Performance model section of the specification, and the model stays at the
+level of transactions: loads, bursts, steps, passes and store rows.
 
-* The command processor requests the descriptor of the next layer, in the
-  same job or the next queued one, once the current layer is checked. A
-  queued job leaves the queue at that request, so its first layer starts
-  while the previous job is still running.
-* A layer's commands are issued once its descriptor is checked, and a CASOUT
-  layer also waits for the next descriptor. The command processor tracks two
-  layers, so layer n is also held until ``entry_free`` cycles after layer
-  n - 2 completes. Layer n can therefore load and compute while layer n - 1
-  is still storing.
-* The read engine executes descriptor fetches and loads in command order,
-  so a load that waits for a slot or a fence holds every later read. The
-  first row tile of a layer reads its first weight tile and then its input
-  rows. Every later row tile reads its input rows, then each weight tile
-  ahead of its passes. A layer with one weight tile loads its weights once.
-* A step waits for the input row it reads, ``step_lead`` cycles after that
-  row's last beat. Only the step that releases the slot waits for the whole
-  load. Steps of a fully connected or CASIN layer wait for their whole
-  input.
-* A fully connected layer loads its input vector, then streams its weight
-  array in segments of 2,048 words (16 KiB) from W_ADDR, alternating between
-  the two weight slots. A step waits for the segment that holds the last
-  word of its chunk, and segment k + 2 waits for the release of segment k's
-  slot.
-* The read buffer holds 64 beats and frees each beat ``read_free`` cycles
-  after it arrives. At most 8 bursts are outstanding, and addresses are at
-  least ``ar_spacing`` cycles apart (``ar_next`` between commands). Read data returns in order after the memory latency at the
-  mean ready rate.
-* Steps run back to back. The last step of a pass waits until every earlier
-  pass is acknowledged. The post-processor acknowledges a pass once it has
-  processed it, at one cycle per valid output pixel (two with OUT16).
-* The last step that reads a slot, activation or weight, releases it. The
-  operand fetch requests that step's last read two steps ahead of it, and a
-  load that waits for the slot presents its first read address 7 cycles
-  after that request. A load also waits for the write responses of earlier
-  stores that overlap it.
-* The post-processor writes a row tile's first pass only once the earlier
-  user of its output slot has released it (``post_slot`` cycles after the
-  release). Steps do not wait for the output slot, but the last step of the
-  next pass waits for the acknowledge, and that part of its wait counts as
-  DMA_WAIT.
-* A store reads the scratchpad at one word per cycle into a 64-beat buffer
-  and issues a burst's address once the burst is buffered. The model starts
-  a store when its output slot is full. The testbench
-  memory answers a write burst one latency after its address, and never
-  before its last beat.
+* A layer is taken by the sequencer ``desc_check`` cycles after the last
+  beat of its descriptor, or for a CASOUT layer of the next descriptor. It
+  is taken no earlier than ``check_after`` cycles after the layer ahead of
+  it and no earlier than ``entry_free`` cycles after layer n - 2 completes
+  (``entry_free_cascade`` when that layer has CASOUT). Layer n can
+  therefore load and compute while layer n - 1 is still storing.
+* The next descriptor is read ``desc_ahead`` after a layer is taken. A
+  CASOUT layer reads the next descriptor ``desc_pair`` after its own last
+  beat, or ``desc_ahead`` after the layer ahead of it is taken when its own
+  descriptor was read ahead. The first layer of a queued job starts
+  ``job_leave`` after the last layer of the previous job is taken and reads
+  its descriptor ``desc_fetch`` later. A descriptor that fails its check is
+  fetched by the same rules.
+* The first load of a layer is addressed ``load_start`` after the layer is
+  taken (``fc_load_start`` for the input vector of a fully connected
+  layer). The read engine executes descriptor reads and loads in command
+  order, so a load that waits for a slot or a fence holds every later read.
+  The first row tile reads its first weight tile and then its input rows.
+  Every later row tile reads its input rows, then each weight tile ahead of
+  its passes, and a layer with one weight tile loads its weights once.
+* Read addresses are ``ar_spacing`` apart within a command, ``ar_next``
+  after the last burst of the command before, and ``ar_next_input`` before
+  an input load or an input vector. The read buffer reserves 64 beats, and a
+  burst held for room is addressed ``read_free`` after the R handshake of the
+  beat that makes the room. At most 8 bursts are outstanding, and read data
+  returns in order one memory latency after the address at the mean ready
+  rate.
+* A step that reads input row r starts ``row_land + 2 (p - 1) + read_step``
+  cycles after the last beat of that row, where p is the number of
+  activation planes of the layer (``a_r`` in the specification). The same
+  lead applies to a weight tile, to the input of a fully connected or
+  CASIN layer, and to the whole load before the step that releases the
+  slot. The first step of a CASIN layer waits ``cascade_lead + 2 (p - 1) +
+  read_step`` after its input slot is full.
+* A fully connected layer streams its weight array in segments of 2,048
+  words (16 KiB) from W_ADDR, alternating between the two weight slots. A
+  step waits for the segment that holds the last word of its chunk, and
+  segment k + 2 waits for the release of segment k's slot.
+* Steps run back to back. A pass reaches the post-processor ``drain``
+  cycles after its last cycle, and the post-processor takes one pixel per
+  cycle (two with OUT16) from that cycle on. It acknowledges the pass
+  ``post_ack`` after the last pixel, and the last step of the next pass is
+  held until the cycle after that acknowledge.
+* The last step that reads a slot, activation or weight, releases it. Its
+  last operand read request comes ``read_issue + 2 (p - 1)`` after the
+  start of the step ``read_window`` steps earlier, or ``read_step`` before
+  its operands are ready if that is later, and at least ``release_read``
+  before the step starts. A load that waits for the slot is addressed
+  ``release_address`` after that request, and a load also waits for the
+  write responses of earlier stores that overlap it.
+* The post-processor takes the first pass of a row tile once the earlier
+  user of its output slot has released it, ``post_slot`` after the last
+  operand read request of the releasing step or ``store_release`` after
+  the last scratchpad read request of the releasing store. Steps do not
+  wait for the output slot, but the last step of the next pass waits for
+  the acknowledge, and that part of its wait counts as DMA_WAIT.
+* A row pair is complete ``row_done`` cycles after the acknowledge of the
+  pass that ends it, and the tile's last stored row waits for the full
+  slot, ``post_fill`` after the acknowledge of the tile's last pass. The
+  store waits at each row's first burst and requests the row
+  ``store_lead`` after the row is complete and the reads of the row before
+  have been requested. Words are read at one per cycle into a 64-beat
+  buffer, and a burst is addressed ``store_read + 1`` cycles after its last
+  read request. The testbench memory answers a write burst one latency
+  after its address, and never before its last beat.
 * A layer completes at its last write response, or with CASOUT once its
-  output is in the slot. Status records are queued, so they hold no later
-  layer, and their 4-beat writes are left out of the write channel.
+  output slot is full. The status record of a stored layer takes the write
+  channel ``status_address`` after that response, at the next burst
+  boundary, as one burst of 4 beats.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
 no step ran, and as POST_WAIT when the last step of a pass waited for an
 acknowledge. For a layer's first step the count starts ``wait_origin``
-cycles after the layer's commands are issued, so a load held by a slot or a
+cycles after the layer's first load address, so a load held by a slot or a
 fence counts, but the previous layer's steps do not.
 
-The latencies below are the values the model uses. The specification's
-performance model section refers to this table. The values were measured
-at the AXI ports with a memory that keeps every ready high (``axi 40 100 1``),
-from the cycles in ``reads.log`` and ``writes.log`` and from the status
-records, on the design that loaded whole tiles. The specification derives
-``step_lead``, ``drain``, ``post_ack``, ``post_fill``, the three release
-values, ``entry_free``, ``cascade_done`` and ``cascade_lead`` from the
-pipeline (``cascade_lead`` is its cascade lead plus one operand read). The
-path from the last load beat to the first store beat cannot be split at
-the ports, so the traces fix only the sum of the values along it (45 cycles
-from an acknowledge to the store's first read). ``store_lead`` is that sum
-less ``post_fill``, because the specification's own store lead ends at the
-read request and leaves the write buffer out. ``post_slot`` is assumed.
+The table gives the values the model uses. Every value comes from the
+Performance model table or text of the specification except the two memory
+settings, which are the testbench's, and the values marked below.
+``row_done`` and ``store_read`` are counted from the stages the
+specification lists for ``post_fill`` and ``store_release``.
+``wait_origin`` was measured at the ports on an earlier design and only
+places the start of the DMA_WAIT count.
 
-=============== ====== ===========================================================
-Parameter       Value  Meaning
-=============== ====== ===========================================================
-axi_latency     40     memory latency of the testbench, address to first data
-ready_rate      0.8    fraction of cycles in which the memory asserts a ready or
-                       valid
-job_leave       17     descriptor request of a queued job to its first layer's
-                       start
-desc_ahead      17     last descriptor beat to the read address of the next
-                       descriptor
-desc_pair       8      the same for a CASOUT layer, whose check needs the next
-                       descriptor
-load_start      36     last descriptor beat to the layer's first load address
-                       (with CASOUT, the last beat of the next descriptor)
-fc_load_start   25     the same for a fully connected layer
-ar_spacing      3      cycles between read addresses
-read_free       2      read beat to its buffer entry being free
-wait_origin     6      command issue of a layer to the start of its DMA_WAIT
-                       count
-drain           5      last cycle of a pass to drain valid
-post_ack        1      last pixel of a pass to its acknowledge
-release_read    4      releasing step's last read request to its first
-                       cycle, at least
-release_ahead   2      steps by which that read request leads the step
-release_address 7      that read request to the first address of a load
-                       waiting for the slot
-post_fill       18     acknowledge of a row tile's last pass to slot full
-store_lead      27     slot full to the store's first scratchpad read in the
-                       model's write channel
-cascade_done    0      CASOUT slot full to layer completion
-cascade_lead    5      CASOUT slot full to the first step of the CASIN layer
-entry_free      3      completion of layer n - 2 to the command issue of
-                       layer n
-post_slot       2      output slot release to the post-processor's first write
-                       into it, assumed (not measured or derived)
-=============== ====== ===========================================================
+=================== ====== =======================================================
+Parameter           Value  Meaning
+=================== ====== =======================================================
+axi_latency         40     memory latency of the testbench, address to first data
+ready_rate          0.8    fraction of cycles in which the memory asserts a ready or
+                           valid
+cmd_start           2      JOB_PUSH access phase to the start of the job's first
+                           layer
+desc_fetch          6      layer start to its descriptor read address
+desc_check          11     last descriptor beat to the layer being taken
+check_after         10     layer taken to the next layer being taken, when the
+                           next descriptor was read ahead (checked in the cycle
+                           after, taken 9 cycles later)
+desc_ahead          6      layer taken to the next descriptor read address
+desc_pair           8      last beat of a CASOUT layer's descriptor to the next
+                           descriptor read address
+job_leave           1      last layer of a job taken to the start of the next job
+load_start          13     layer taken to its first load address
+fc_load_start       14     the same for a fully connected layer
+ar_spacing          3      read address to the next one of the same command
+ar_next             5      last read address of a command to the first one of the
+                           next command
+ar_next_input       15     the same before an input load
+read_free           3      read beat to the address of a burst that waits for its
+                           buffer entry
+row_land            6      last beat of an input row to the first operand read
+                           request of a step that reads it
+read_step           4      last operand read request of a step to its start
+read_issue          1.5    next issue cycle of an operand read, 1 or 2
+read_window         4      steps by which the operand fetch can read ahead
+drain               5      last cycle of a pass to drain valid
+post_ack            1      last pixel of a pass to its acknowledge
+release_read        4      releasing step's last read request to its first cycle,
+                           at least
+release_address     7      that read request to the first address of a load
+                           waiting for the slot
+post_slot           5      that read request to the first pixel of a pass waiting
+                           for the slot
+store_release       7      a store's last scratchpad read request to the first
+                           pixel of a pass waiting for its slot
+post_fill           18     acknowledge of a row tile's last pass to slot full
+row_done            17     acknowledge of a pair-ending pass to its completed
+                           rows, from the bank write (14 of the ``post_fill``
+                           stages) and 3 cycles to the row count
+store_lead          2      completed row or full slot to the row's first read
+                           request
+store_read          5      scratchpad read request to its data in the write
+                           buffer (request register and bank read and return)
+status_address      10     last store response of a layer to its status record
+                           address
+cascade_done        0      CASOUT slot full to layer completion
+cascade_lead        1.5    CASOUT slot full to the consumer's first operand read
+                           request, 1 or 2
+entry_free          4      last store response of layer n - 2 to layer n taken
+entry_free_cascade  2      CASOUT slot full of layer n - 2 to layer n taken
+wait_origin         6      first load address of a layer to the start of its
+                           DMA_WAIT count, measured
+=================== ====== =======================================================
 
 The model also reports three figures per layer. The speedup estimate is
 ``P_a P_w / (mean activation terms x mean weight terms)`` over the layer's
@@ -173,27 +211,56 @@ term pair.
 Where the model is not exact
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Run a case with the plusarg ``+axi_trace`` and compare the handshakes in
+``axi.log`` with the model's addresses to find where the model departs
+from the design. With a memory that keeps every ready high (``axi 40
+100``), every read address of ``r1_requant``, and of ``chain6_1x1`` up to
+its first fenced load, comes in exactly the cycle the model gives. The
+departures below remain. Each is an open question on the specification,
+and the model keeps the specification's reading rather than a value taken
+from the design. Cycles count from the JOB_PUSH access phase.
+
+* Stores of INT8 outputs are late. In ``r1_requant`` at ``axi 40 100`` the
+  last beat of input row 1 arrives at 154, so the first pass ends at 170,
+  is acknowledged at 190, its row pair completes at 207, the store
+  requests the row at 209 and addresses it at 222. The design addresses it
+  at 231, and every store burst of the case is 9 to 11 cycles later than
+  the model. The first layer of ``corner_min_values`` is 6 to 11 cycles
+  late as well, while its OUT16 layer is within 3 cycles. The
+  specification gives no latency from a store's read request to its write
+  address, and its count from the acknowledge to the completed row does
+  not match this.
+* Passes that wait for the post-processor are one cycle longer each. In
+  ``r8_store_bound_1x1`` at ``axi 40 100`` POST_WAIT is 4,000 against the
+  model's 3,750 over 256 passes, so every held last step starts one cycle
+  later than the model gives. The model lets the post-processor take the
+  first pixel in the cycle of drain valid. Taking it one cycle later gives
+  150 of 155 layers within 3% on the regression list, but the
+  specification does not say which cycle is meant.
+* The release of a slot by a step with four activation planes is late. In
+  ``corner_min_values`` at ``axi 40 100`` the input load of layer 0.2
+  waits for slot 0, which the last step of layer 0.1 (ACT16, steps of 8
+  and 10 cycles) releases. Reading from the start of step ``i - 4`` gives
+  its first address at 1084.5, and the design addresses it at 1102,
+  about 9 cycles before that last step starts instead of during step
+  ``i - 4``.
+* The release of a weight slot comes one step earlier than the rule gives.
+  In ``multi_tile_dbl`` at ``axi 40 100`` every reload of a weight tile is
+  addressed 20.5 cycles before the model's time, about one 16-cycle step.
+  The second step of a two-row chunk reuses the chunk's weights, and the
+  specification does not say whether it counts as reading the weight slot.
+* A load that waits for the response of an overlapping store is addressed 4
+  cycles after the B handshake in ``chain6_1x1`` at ``axi 40 100`` (B at 312, AR
+  at 316). The specification gives no latency for it, and the model uses 0.
 * The memory of the testbench asserts its ready and valid flags at random
-  with 80% probability, and the model uses the mean rate. On layers shorter
-  than about 500 cycles this alone moves TOTAL by up to 3%.
-* Status record writes are not placed on the modelled write channel.
-* The specification lets the releasing step's last read come anywhere from
-  4 cycles to two steps ahead of it, depending on room in the operand
-  buffer, and the model takes two steps. Taking 4 cycles instead changes
-  modelled TOTAL by up to 4.2% (``corner_min_values`` layer 0.2, where the
-  design is 4.7% longer than the model and 0.4% longer with 4 cycles).
-* The design starts small layers earlier than the model. On the 1x1
-  layers of ``chain6_1x1`` and on ``r1_requant`` it is 10 to 21 cycles
-  shorter (4.3% to 6.0%). The read trace of ``r1_requant`` shows the first
-  weight address 11 cycles earlier than ``load_start`` gives, and its
-  stores answered 19 cycles earlier. ``load_start`` and the store path
-  after the store's first read are port measurements of the design that
-  loaded whole tiles, and the specification gives no pipeline values for
-  them yet.
-* The design stores each output row once its row pair has completed (see
-  Output rows in the specification). The model still holds a store until
-  its output slot is full, so it predicts stores, and the loads of a
-  following layer that overlap them, later than the design runs them.
+  with 80% probability, and the model uses the mean rate. Read addresses of
+  the same layer then move by up to 8 cycles from case to case, and on layers
+  shorter than about 500 cycles this alone moves TOTAL by up to 3%.
+* How long the sequencer needs to issue the commands of a layer with many
+  row tiles depends on command queue depths that the specification does not
+  give, so ``seq_free`` is left out. The status record of a CASOUT layer is
+  left out of the write channel, and a bank conflict between an operand read
+  and the post-processor (``post_bank``) is not modelled.
 * A trace of ``chain3_fence`` taken before stores followed completed rows
   showed the third layer's first read address 7 cycles after the last write
   beat of the store it overlaps, which looked earlier than that store's
@@ -337,6 +404,9 @@ Log             One line per
 ``power.log``   status record of a layer: cycle, descriptor address, and running
                 totals of gated PE-cycles, sleeping activation macro-cycles and
                 sleeping weight macro-cycles
+``axi.log``     AXI handshake, only with the plusarg ``+axi_trace``: cycle,
+                channel (AR, R, AW, W or B), then the address and ARLEN or AWLEN,
+                RLAST or BRESP
 =============== ===============================================================
 
 The plusarg ``+pwr_off`` clears CTRL.PWR_EN right after reset and in every
