@@ -88,9 +88,10 @@ level of transactions: loads, bursts, steps, passes and store rows.
 * A step that reads input row r starts ``row_land + 2 (p - 1) + read_step``
   cycles after the last beat of that row, where p is the number of
   activation planes of the layer (``a_r`` in the specification). The same
-  lead applies to a weight tile, to the input of a fully connected or
-  CASIN layer, and to the whole load before the step that releases the
-  slot. The first step of a CASIN layer waits ``cascade_lead + 2 (p - 1) +
+  lead applies to the input of a fully connected layer and to the whole
+  load before the step that releases the slot. The specification gives no
+  latency from the last beat of a weight tile to its first step, and the
+  model uses the same lead. The first step of a CASIN layer waits ``cascade_lead + 2 (p - 1) +
   read_step`` after its input slot is full.
 * A fully connected layer streams its weight array in segments of 2,048
   words (16 KiB) from W_ADDR, alternating between the two weight slots. A
