@@ -91,8 +91,8 @@ level of transactions: loads, bursts, steps, passes and store rows.
   lead applies to the input of a fully connected layer and to the whole
   load before the step that releases the slot. The specification gives no
   latency from the last beat of a weight tile to its first step, and the
-  model uses the same lead. The first step of a CASIN layer waits ``cascade_lead + 2 (p - 1) +
-  read_step`` after its input slot is full.
+  model uses the same lead. The first step of a CASIN layer waits
+  ``cascade_lead + 2 (p - 1) + read_step`` after its input slot is full.
 * A fully connected layer streams its weight array in segments of 2,048
   words (16 KiB) from W_ADDR, alternating between the two weight slots. A
   step waits for the segment that holds the last word of its chunk, and
@@ -137,7 +137,7 @@ fence counts, but the previous layer's steps do not.
 
 The table gives the values the model uses. Every value comes from the
 Performance model table or text of the specification except the two memory
-settings, which are the testbench's, and the values marked below.
+settings, which are the testbench's, and the three values named below.
 ``row_done`` and ``store_read`` are counted from the stages the
 specification lists for ``post_fill`` and ``store_release``.
 ``wait_origin`` was measured at the ports on an earlier design and only
