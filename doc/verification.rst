@@ -141,7 +141,8 @@ settings, which are the testbench's, and the three values named below.
 ``row_done`` and ``store_read`` are counted from the stages the
 specification lists for ``post_fill`` and ``store_release``.
 ``wait_origin`` was measured at the ports on an earlier design and only
-places the start of the DMA_WAIT count.
+places the start of the DMA_WAIT count. Where the specification gives 1 or
+2 cycles, the model takes the mean.
 
 =================== ====== =======================================================
 Parameter           Value  Meaning
