@@ -80,7 +80,7 @@ level of transactions: loads, bursts, steps, passes and store rows.
   its passes, and a layer with one weight tile loads its weights once.
 * Read addresses are ``ar_spacing`` apart within a command, ``ar_next``
   after the last burst of the command before, and ``ar_next_input`` before
-  an input load or an input vector. The read buffer reserves 64 beats, and a
+  an input load of map rows. The read buffer reserves 64 beats, and a
   burst held for room is addressed ``read_free`` after the R handshake of the
   beat that makes the room. At most 8 bursts are outstanding, and read data
   returns in order one memory latency after the address at the mean ready

@@ -695,7 +695,7 @@ class JobModel:
                         t = max(t, store.response)
             done = t
             item.run_done = []
-            spacing = lat.ar_next_input if item.kind in ("act", "fcin") else lat.ar_next
+            spacing = lat.ar_next_input if item.kind == "act" else lat.ar_next
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
                     done = max(done, self.rd.burst(t, beats, spacing))
