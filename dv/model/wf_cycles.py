@@ -1,5 +1,6 @@
 # Transaction-level cycle model
 
+import bisect
 import sys
 from collections import deque
 from dataclasses import dataclass, field
@@ -26,6 +27,11 @@ class Latencies:
     desc_pair: int = 8
     check_after: int = 10
     job_leave: int = 1
+    seq_free: int = 2
+    store_issue: int = 3
+    cmd_accept: int = 1
+    walk_ahead: int = 1
+    walk_steps: int = 8
     load_start: int = 13
     fc_load_start: int = 14
     ar_spacing: int = 3
@@ -218,6 +224,8 @@ class Unit:
     before_last: list = field(default_factory=list)
     planes: int = 1
     ready_last: float = 0.0
+    lengths: list = field(default_factory=list)
+    first_step: int = 0
     body_end: float = None
     end: float = None
 
@@ -327,6 +335,8 @@ class JobModel:
         self.slot_release = {}
         self.ring_release = [None, None]
         self.ring_index = 0
+        self.step_count = 0
+        self.commands = []
         desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(len(self.desc_addr))]
         bodies = []
         for m, (layer, schedule) in enumerate(self.layers):
@@ -338,6 +348,11 @@ class JobModel:
                 self._build_conv(m, layer, schedule, body)
             self.layer_units.append((first_unit, len(self.units)))
             bodies.append(body)
+
+        self.unit_first_step = [unit.first_step for unit in self.units]
+        self.layer_commands = [[] for _ in range(count)]
+        for k, command in enumerate(self.commands):
+            self.layer_commands[command[0]].append(k)
 
         # Read each descriptor ahead of the loads of the layer whose hand-over requests it
         ahead = [[] for _ in range(count)]
@@ -369,6 +384,7 @@ class JobModel:
     def _new_unit(self, m, duration, pixels, pass_end, last):
         layer = self.layers[m][0]
         unit = Unit(len(self.units), m, duration, pixels, pass_end, last, layer.out16)
+        unit.first_step = self.step_count
         if layer.op == OP_DWCONV:
             unit.planes = 2 if layer.act16 else 1
         else:
@@ -424,6 +440,7 @@ class JobModel:
                                                  (g_hi - g_lo) * gw, body)
                     shared = loads[j]
                 w_item, w_slot = loads[j]
+                passes_first = len(self.units)
                 for n, p in enumerate(passes_by_tile[(i, j)]):
                     record = schedule.passes[p]
                     lengths = schedule.lengths[record.first_step:
@@ -431,6 +448,8 @@ class JobModel:
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
                     unit.before_last = [int(x) for x in lengths[-5:-1]]
+                    unit.lengths = [int(x) for x in lengths]
+                    self.step_count += len(unit.lengths)
                     pair_end[record.y] = unit.index
                     if streaming:
                         unit.rows_from = in_item
@@ -444,6 +463,8 @@ class JobModel:
                         if j == 0:
                             unit.release = self._slot_gate(layer.out_slot(i))
                     last_unit = unit
+                self.commands.append((m, passes_first, last_unit.index,
+                                      j == len(weight_tiles) - 1))
 
                 # Release the weight slot after the tile's last pass
                 if not single or i == len(row_tiles) - 1:
@@ -511,12 +532,15 @@ class JobModel:
             for chunk in range(record.steps):
                 length = int(schedule.lengths[step])
                 unit = self._new_unit(m, length, 1, chunk == record.steps - 1, length)
+                unit.lengths = [length]
+                self.step_count += 1
                 unit.reads = [seg_items[(int(schedule.wgt_hi[step]) - 1) // WGT_SLOT_WORDS]]
                 if step == 0:
                     unit.reads.append(in_item)
                     unit.release = self._slot_gate(layer.out_a)
                 step += 1
         last_unit = self.units[-1]
+        self.commands.append((m, first_unit, last_unit.index, True))
         self.slot_release[layer.in_a] = ("unit", last_unit.index)
         store = StoreItem(m, [([(layer.out_addr, layer.out_wpp)], None)], layer.out_addr,
                           layer.out_addr + 8 * layer.out_wpp, last_unit.index)
@@ -537,6 +561,8 @@ class JobModel:
         self.prev_end = 0.0
         self.layer_start = {}
         self.taken_time = {}
+        self.accept_time = {}
+        self.step_start = []
         self.completion = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
@@ -643,15 +669,62 @@ class JobModel:
         checked = m + 1 if self._casout(m) and m + 1 < len(self.desc_item) else m
         t = self._check(checked) + lat.desc_check
 
-        # Check only after the layer ahead is taken
+        # Check only after the layer ahead is taken, and wait for the sequencer
         if m >= 1:
             t = max(t, self._taken(m - 1) + lat.check_after)
+            t = max(t, self._seq_done(m - 1) + lat.seq_free)
 
         # Wait for the layer entry that layer m - 2 frees when it completes
         if m >= 2:
             free = lat.entry_free_cascade if self._casout(m - 2) else lat.entry_free
             t = max(t, self._completion(m - 2) + free)
         self.taken_time[m] = t
+        return t
+
+    def _step(self, j):
+        """Return the start of global step j."""
+        unit = bisect.bisect_right(self.unit_first_step, j) - 1
+        self._advance_units(unit)
+        return self.step_start[j]
+
+    def _generated(self, k):
+        """Return the cycle in which the operand fetch generates the last step of command k."""
+        lat = self.lat
+        unit = self.units[self.commands[k][2]]
+        j = unit.first_step + len(unit.lengths) - 1
+        t = self._accept(k)
+        if j >= lat.walk_steps:
+            t = max(t, self._step(j - lat.walk_steps) + lat.walk_ahead)
+        return t
+
+    def _accept(self, k):
+        """Return the cycle in which the operand fetch accepts compute command k.
+
+        Its queue holds the command being walked and one more, so command k
+        waits until the last step of command k - 2 is generated.
+        """
+        if k in self.accept_time:
+            return self.accept_time[k]
+        lat = self.lat
+        m = self.commands[k][0]
+        if k == 0 or self.commands[k - 1][0] != m:
+            t = self._taken(m)
+        else:
+            t = self._accept(k - 1)
+            if self.commands[k - 1][3] and not self.layers[m][0].casout:
+                t += lat.store_issue
+        if k >= 2:
+            t = max(t, self._generated(k - 2) + lat.cmd_accept)
+        self.accept_time[k] = t
+        return t
+
+    def _seq_done(self, m):
+        """Return the cycle in which the sequencer has issued the last command of layer m."""
+        lat = self.lat
+        k = self.layer_commands[m][-1]
+        t = self._accept(k)
+        if not self.layers[m][0].casout:
+            t += lat.store_issue
         return t
 
     def _issue(self, m):
@@ -737,6 +810,7 @@ class JobModel:
             cursor = begin
             position = 0
             unit.ready_last = data_ready
+            held = {}
             if unit.rows_from is not None:
                 self._advance_reads(unit.rows_from)
                 landed = unit.rows_from.run_done
@@ -747,6 +821,7 @@ class JobModel:
                     unit.ready_last = max(unit.ready_last, ready)
                     if ready > cursor:
                         self.result[m].dma_wait += ready - cursor
+                        held[offset] = ready - cursor
                         cursor = ready
 
             # Hold the last step of a pass until the cycle after every earlier pass is acknowledged
@@ -763,6 +838,16 @@ class JobModel:
             unit.body_end = body_end
             unit.end = last_begin + unit.last
             self.prev_end = unit.end
+
+            # Note the start of every step for the operand fetch walk
+            t = begin
+            offset = 0
+            for length in unit.lengths[:-1]:
+                t += held.get(offset, 0.0)
+                self.step_start.append(t)
+                t += length
+                offset += length
+            self.step_start.append(last_begin)
 
             # Post-process the finished pass
             if unit.pass_end:
