@@ -64,6 +64,12 @@ level of transactions: loads, bursts, steps, passes and store rows.
   it and no earlier than ``entry_free`` cycles after layer n - 2 completes
   (``entry_free_cascade`` when that layer has CASOUT). Layer n can
   therefore load and compute while layer n - 1 is still storing.
+* The sequencer takes the layer only ``seq_free`` after it has issued the
+  last command of the layer ahead, its last store command ``store_issue``
+  after its last compute command or, with CASOUT, that compute command. The
+  operand fetch accepts compute command k ``cmd_accept`` after it has
+  generated the last step of command k - 2, and it generates a step
+  ``walk_ahead`` after the start of the step ``walk_steps`` earlier.
 * The next descriptor is read ``desc_ahead`` after a layer is taken. A
   CASOUT layer reads the next descriptor ``desc_pair`` after its own last
   beat, or ``desc_ahead`` after the layer ahead of it is taken when its own
@@ -161,6 +167,13 @@ desc_ahead          6      layer taken to the next descriptor read address
 desc_pair           8      last beat of a CASOUT layer's descriptor to the next
                            descriptor read address
 job_leave           1      last layer of a job taken to the start of the next job
+seq_free            2      last command of a layer issued to the next layer taken
+store_issue         3      compute command of a row tile's last weight tile
+                           accepted to its store command accepted
+cmd_accept          1      last step of compute command k - 2 generated to
+                           command k accepted
+walk_ahead          1      start of step i - 8 to step i generated
+walk_steps          8      steps by which the operand fetch generates ahead
 load_start          13     layer taken to its first load address
 fc_load_start       14     the same for a fully connected layer
 ar_spacing          3      read address to the next one of the same command
@@ -258,11 +271,12 @@ from the design. Cycles count from the JOB_PUSH access phase.
   with 80% probability, and the model uses the mean rate. Read addresses of
   the same layer then move by up to 8 cycles from case to case, and on layers
   shorter than about 500 cycles this alone moves TOTAL by up to 3%.
-* How long the sequencer needs to issue the commands of a layer with many
-  row tiles depends on command queue depths that the specification does not
-  give, so ``seq_free`` is left out. The status record of a CASOUT layer is
-  left out of the write channel, and a bank conflict between an operand read
-  and the post-processor (``post_bank``) is not modelled.
+* Some rules depend on data that the model does not follow, and are left
+  out: a bank conflict between an operand read and the post-processor
+  (``post_bank``), read beats that queue in the read buffer while the route
+  waits for a bank or a row count, operand reads that wait for the weights of
+  step ``i - 2``, and the release of a slot by a store without words. The
+  status record of a CASOUT layer is left out of the write channel.
 * A trace of ``chain3_fence`` taken before stores followed completed rows
   showed the third layer's first read address 7 cycles after the last write
   beat of the store it overlaps, which looked earlier than that store's
