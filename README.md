@@ -101,8 +101,8 @@ targets ORFS with the IHP SG13G2 PDK.
 
 The target figures were measured at AXI latency 40 with 20% random
 backpressure on every channel, by the make target named beside them, on the
-regression list. Its random seeds run at other AXI settings and have no
-cycle tolerance, so they count only towards bit-exact output.
+regression list. The script finds no layer records for the 200 random
+seeds, so they count only towards bit-exact output.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
