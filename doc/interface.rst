@@ -602,12 +602,34 @@ cmd_start        APB access phase of the  the job's first layer     2      push 
 desc_fetch       layer start              its descriptor read       6      fetch request, read command queue,
                                           address (ARVALID)                address generator latch, token wait,
                                                                            burst size, address register
+desc_check       R handshake of a         layer taken by the        11     read buffer, descriptor register, fetch
+                 descriptor's last beat   sequencer                        state, seven check stages, hand-over
+                 (CASOUT: of the next                                      register
+                 layer's descriptor)
+desc_ahead       layer taken by the       ARVALID of the next       6      as ``desc_fetch``
+                 sequencer                descriptor of the same
+                                          job
+desc_pair        R handshake of a CASOUT  ARVALID of the next       8      read buffer, descriptor register, then as
+                 layer's last descriptor  layer's descriptor               ``desc_fetch``
+                 beat
+job_leave        last layer of a job      next queued job leaves    1      fetch idle state
+                 taken by the sequencer   the queue and its first
+                                          layer starts
+load_start       layer taken by the       ARVALID of its first      13     eight sequencer states, then as
+                 sequencer                weight load                      ``ar_next``
+fc_load_start    fully connected layer    ARVALID of its input      14     nine sequencer states, then as ``ar_next``
+                 taken by the sequencer   vector load
+seq_free         previous layer's last    next layer taken by the   2      row tile step, idle state
+                 command accepted         sequencer
 ar_spacing       AR handshake of a burst  ARVALID of the next burst 3      burst size, address register (same
                                           of the same command              command)
 ar_next          AR handshake of a        ARVALID of the next       5      generator idle, latch, token wait,
                  command's last burst     command's first burst            burst size, address register (15
                                                                            for an input load, whose row size
                                                                            takes a 10-step multiply)
+read_free        R handshake of a read    ARVALID of a burst that   3      buffer head, reservation count, address
+                 beat                     waits for that beat's            register
+                                          buffer entry
 row_land         R handshake of the last  first operand read        6      read route, bank write, landed-row
                  beat of input row ``r``  request of a step that                count, operand read register
                                           reads row ``r``
@@ -635,10 +657,21 @@ cascade_lead     CASOUT slot full         consumer's first operand  1 or 2 opera
                                                                            of the operand fetch
 release_read     releasing step's last    that step's first cycle   4      as ``read_step``, at least
                  operand read request
+release_lead     start of step ``i - 4``, last operand read request rule   next issue cycle (1 or 2, as reads issue
+                 or last operand read     of step ``i``                    on every second cycle), then ``2 (p - 1)``
+                 request of step                                           for ``p`` planes
+                 ``i - 1`` if later
 release_address  releasing step's last    first read address of a   7      slot token, read engine, address
                  operand read request     load waiting for the slot        register
-entry_free       completion of layer      layer ``n`` may start     3      record queued, entry freed, sequencer
-                 ``n - 2``
+post_slot        releasing step's last    first pixel of a pass     5      three read stages, release register, slot
+                 operand read request     that waits for that              token
+                                          output slot
+store_release    last scratchpad read     first pixel of a pass     7      request register, bank read and return
+                 request of a store       that waits for that              (four stages), release register, slot
+                                          output slot                      token
+entry_free       completion of layer      layer ``n`` taken by the  4 or 2 response register and end check (after a B
+                 ``n - 2``                sequencer                        handshake only), record queued, entry
+                                                                           freed
 status_address   B handshake of a layer's status record AW          10     when no store burst waits for its
                  last store                                                address
 irq_job          B handshake of the       IRQ_STATUS.JOB and        3      response tracker, job done, register
@@ -657,12 +690,37 @@ command already waits for its slot. A store is delayed further while a status
 record waits to be written, which takes the record at the next burst
 boundary.
 
-The latencies from a descriptor's last beat through the descriptor check to
-the next request and to the layer's loads (``job_leave``, ``desc_ahead``,
-``desc_pair``, ``load_start``, ``fc_load_start``) and the read buffer's
-``read_free`` are not yet counted from the pipeline. The model uses the
-values measured at the ports, listed in the Cycle model section of the
-verification guide.
+A layer's descriptor is checked while the sequencer still issues the
+commands of the layer ahead of it. The layer is taken by the sequencer once
+it is checked (``desc_check`` after its descriptor's last beat), the
+sequencer is idle (``seq_free``) and its entry is free (``entry_free``),
+whichever comes last. The next descriptor is read ``desc_ahead`` after the
+hand-over, and the layer's first load address follows the hand-over by
+``load_start`` (``fc_load_start`` for a fully connected layer). When nothing
+waits, the next descriptor is therefore read 17 cycles after the last beat
+of the current one and the first load address comes 24 cycles after it (25
+for a fully connected layer).
+
+A CASOUT layer needs the next layer's descriptor for its check. Its fetch
+reads that descriptor ``desc_pair`` after its own last beat, and
+``desc_check`` counts from the last beat of the descriptor read ahead. A
+layer whose descriptor was read ahead is checked in the cycle after the
+layer ahead of it is taken and can be taken 9 cycles later, unless it is
+CASOUT itself. In that case its own read ahead is issued ``desc_ahead``
+after the layer ahead of it is taken, and its check waits for that
+descriptor as above.
+
+When the last layer of a job is taken, the next queued job leaves the queue
+``job_leave`` later. Its first layer's TOTAL counts from that cycle, which
+comes ``desc_fetch`` before its descriptor read address, so that address
+follows the hand-over of the previous layer by 7 cycles (18 after the last
+beat of the previous descriptor).
+
+The read buffer reserves room for a whole burst when its address is raised
+and frees one entry for every beat that leaves the buffer. A beat leaves in
+the cycle after it arrives unless the route waits for a scratchpad bank, so
+a burst held for room is addressed ``read_free`` after the R handshake of
+the beat that makes the room.
 
 Loads, slots and status records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -675,14 +733,26 @@ Loads, slots and status records
 * The unit of landing is one input row of the load (IN_RW words in each
   bank). A step that reads row ``r`` waits for that row (``row_land``), not
   for the whole tile.
-* The last step that reads an input slot releases it. Its last operand read
-  request comes ``release_read`` or more cycles before its first step cycle
-  (up to two steps earlier when the operand buffer has room). A load that
-  waits for that slot presents its first read address ``release_address``
-  cycles after that read request.
+* The last step that reads an input slot releases it. The operand fetch
+  reads up to four steps ahead, because the two-entry operand buffer, the
+  set register and the first term encoder stage hold the steps in between.
+  The reads of step ``i`` start once step ``i - 4`` has started and the
+  reads of step ``i - 1`` are done (``release_lead``), or later when its
+  rows, slot or cascaded input arrive later (``row_land``, ``cascade_lead``).
+  The last operand read request of a step therefore comes at least
+  ``release_read`` cycles before its first step cycle, and during step
+  ``i - 4`` when operands are ready. A load that waits for that slot
+  presents its first read address ``release_address`` cycles after that
+  read request.
 * A layer no longer waits for the status write of the layer two before it.
-  It can start ``entry_free`` cycles after that layer completes (the entry
-  is freed when the record is queued).
+  It is taken ``entry_free`` cycles after that layer completes, 4 after
+  the B handshake of its last store and 2 after a CASOUT slot is full (the
+  entry is freed when the record is queued).
+* The post-processor holds the first pass of a row tile until its output
+  slot is released. It starts ``post_slot`` cycles after the last operand
+  read request of the step that releases the slot, or ``store_release``
+  cycles after the last scratchpad read request of the store that
+  releases it.
 * A status record is addressed ``status_address`` cycles after the B
   handshake of its layer's last store, when no store burst is waiting for
   its address. It is written as one 4-beat burst
