@@ -621,6 +621,14 @@ fc_load_start    fully connected layer    ARVALID of its input      14     nine 
                  taken by the sequencer   vector load
 seq_free         previous layer's last    next layer taken by the   2      row tile step, idle state
                  command accepted         sequencer
+store_issue      compute command of a row its store command         3      three sequencer states
+                 tile's last weight tile  accepted
+                 accepted
+cmd_accept       operand fetch generates  compute command ``k``     1      command queue pointer (the queue holds the
+                 the last step of compute accepted                         command being walked and one more)
+                 command ``k - 2``
+walk_ahead       start of step ``i - 8``  operand fetch generates   1      step queue pointer (four steps queue ahead
+                                          step ``i``                       of the operand reads)
 ar_spacing       AR handshake of a burst  ARVALID of the next burst 3      burst size, address register (same
                                           of the same command              command)
 ar_next          AR handshake of a        ARVALID of the next       5      generator idle, latch, token wait,
@@ -694,7 +702,15 @@ A layer's descriptor is checked while the sequencer still issues the
 commands of the layer ahead of it. The layer is taken by the sequencer once
 it is checked (``desc_check`` after its descriptor's last beat), the
 sequencer is idle (``seq_free``) and its entry is free (``entry_free``),
-whichever comes last. The next descriptor is read ``desc_ahead`` after the
+whichever comes last. The sequencer is idle once it has issued the last
+command of the layer ahead, which is the store command of its last row tile
+(``store_issue`` after the last compute command) or, with CASOUT, its last
+compute command. The command queue of the operand fetch holds two commands,
+so compute command ``k`` is accepted only once the operand fetch has
+generated the last step of command ``k - 2`` (``cmd_accept``). That step
+``j`` is generated one cycle after step ``j - 8`` starts (``walk_ahead``),
+so a layer with more than two compute commands frees the sequencer during
+its last few commands. The next descriptor is read ``desc_ahead`` after the
 hand-over, and the layer's first load address follows the hand-over by
 ``load_start`` (``fc_load_start`` for a fully connected layer). When nothing
 waits, the next descriptor is therefore read 17 cycles after the last beat
@@ -717,10 +733,17 @@ follows the hand-over of the previous layer by 7 cycles (18 after the last
 beat of the previous descriptor).
 
 The read buffer reserves room for a whole burst when its address is raised
-and frees one entry for every beat that leaves the buffer. A beat leaves in
-the cycle after it arrives unless the route waits for a scratchpad bank, so
-a burst held for room is addressed ``read_free`` after the R handshake of
-the beat that makes the room.
+and frees one entry for every beat that leaves the buffer. A beat that finds
+the buffer empty leaves in the cycle after it arrives, so a burst held for
+room is addressed ``read_free`` after the R handshake of the beat that makes
+the room. The route stops while the last word of an input row or of a
+weight load waits for the writes of the previous one to be counted, or while
+the write queue of a bank is full. Beats that arrive meanwhile queue in the
+buffer body and leave up to 3 cycles later.
+This adds the same delay to ``read_free`` and, for a descriptor read behind
+a load, to ``desc_check`` and ``desc_pair``. With a memory that asserts its
+ready and valid flags 80% of the time, 99% of the held bursts traced were
+addressed exactly ``read_free`` after the beat, and with every flag high 30%.
 
 Loads, slots and status records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -737,8 +760,11 @@ Loads, slots and status records
   reads up to four steps ahead, because the two-entry operand buffer, the
   set register and the first term encoder stage hold the steps in between.
   The reads of step ``i`` start once step ``i - 4`` has started and the
-  reads of step ``i - 1`` are done (``release_lead``), or later when its
-  rows, slot or cascaded input arrive later (``row_land``, ``cascade_lead``).
+  reads of step ``i - 1`` are done (``release_lead``). They start later
+  when the step's rows, slot or cascaded input arrive later (``row_land``,
+  ``cascade_lead``), and the releasing step waits for the whole load. They
+  also start later when the weights of step ``i - 2`` are not yet read,
+  because step ``i - 2`` leaves the operand buffer only with its weights.
   The last operand read request of a step therefore comes at least
   ``release_read`` cycles before its first step cycle, and during step
   ``i - 4`` when operands are ready. A load that waits for that slot
