@@ -709,9 +709,9 @@ compute command. The command queue of the operand fetch holds two commands,
 so compute command ``k`` is accepted only once the operand fetch has
 generated the last step of command ``k - 2`` (``cmd_accept``). That step
 ``j`` is generated one cycle after step ``j - 8`` starts (``walk_ahead``),
-so a layer with more than two compute commands frees the sequencer during
-its last few commands. The next descriptor is read ``desc_ahead`` after the
-hand-over, and the layer's first load address follows the hand-over by
+so the next layer is taken while the layer ahead still has its last two
+compute commands to run. The next descriptor is read ``desc_ahead`` after
+the hand-over (the cycle in which the sequencer takes the layer), and the layer's first load address follows the hand-over by
 ``load_start`` (``fc_load_start`` for a fully connected layer). When nothing
 waits, the next descriptor is therefore read 17 cycles after the last beat
 of the current one and the first load address comes 24 cycles after it (25
@@ -739,11 +739,12 @@ room is addressed ``read_free`` after the R handshake of the beat that makes
 the room. The route stops while the last word of an input row or of a
 weight load waits for the writes of the previous one to be counted, or while
 the write queue of a bank is full. Beats that arrive meanwhile queue in the
-buffer body and leave up to 3 cycles later.
-This adds the same delay to ``read_free`` and, for a descriptor read behind
-a load, to ``desc_check`` and ``desc_pair``. With a memory that asserts its
-ready and valid flags 80% of the time, 99% of the held bursts traced were
-addressed exactly ``read_free`` after the beat, and with every flag high 30%.
+buffer body and leave up to 3 cycles later. This adds the same delay to
+``read_free`` and, for a descriptor read behind a load, to ``desc_check``
+and ``desc_pair``. In the traces, 99% of the held bursts were addressed
+exactly ``read_free`` after the beat with a memory that asserts its ready
+and valid flags 80% of the time, but only 30% with every flag high, where
+beats arrive back to back and queue more often.
 
 Loads, slots and status records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
