@@ -779,7 +779,11 @@ Loads, slots and status records
   slot is released. It starts ``post_slot`` cycles after the last operand
   read request of the step that releases the slot, or ``store_release``
   cycles after the last scratchpad read request of the store that
-  releases it.
+  releases it. A store without words releases its slot 2 cycles after the
+  last write response of the stores ahead of it. Steps run in order and a
+  step releases its slot before it starts, so a slot released by a step is
+  free before any later pass reaches the post-processor, and in practice
+  only a store holds the post-processor.
 * A status record is addressed ``status_address`` cycles after the B
   handshake of its layer's last store, when no store burst is waiting for
   its address. It is written as one 4-beat burst
