@@ -101,7 +101,8 @@ run_row() {
   fi
 
   # Mark proved or waived survivors
-  if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/eqy/m$id.eqy" ]; then
+  if [ "$verdict" = survived ] &&
+    { [ -f "$root/dv/mutants/eqy/m$id.eqy" ] || [ -f "$root/dv/mutants/eqy/m$id.sby" ]; }; then
     verdict=$(prove "$dir" "$id")
   elif [ "$verdict" = survived ] && [ -f "$waivers" ] &&
     cut -f1 "$waivers" | grep -qx "$id"; then
@@ -114,15 +115,18 @@ run_row() {
   printf 'm%s\t%s\t%s:%s\t%s\t%ss\n' "$id" "$verdict" "$file" "$found" "$test" $((SECONDS - start))
 }
 
-# Prove a survivor equivalent with eqy. The .eqy file reads the real RTL from
-# gold/ and the mutant copy from gate/.
+# Prove a survivor equivalent with eqy, or with SymbiYosys for a sequential
+# proof. The .eqy or .sby file reads the real RTL from gold/ and the mutant
+# copy from gate/.
 prove() {
   local dir=$1 id=$2
   local work=$dir/eqy
+  local setup=$root/dv/mutants/eqy/m$id.eqy
   local key
+  [ -f "$setup" ] || setup=$root/dv/mutants/eqy/m$id.sby
 
   # Reuse an earlier pass of the same proof on the same sources
-  key=$(cat "$root/dv/mutants/eqy/m$id.eqy" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v |
+  key=$(cat "$setup" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v |
     sha256sum | cut -c1-16)
   if [ -f "$proofs/m$id-$key" ]; then
     echo survived-equivalent
@@ -132,9 +136,15 @@ prove() {
   mkdir -p "$work"
   ln -s "$root/rtl" "$work/gold"
   ln -s "$dir/rtl" "$work/gate"
-  if (cd "$work" && timeout "$timeout" eqy -j "$(($(nproc) / jobs > 0 ? $(nproc) / jobs : 1))" \
-    -d run "$root/dv/mutants/eqy/m$id.eqy") > "$work/eqy.log" 2>&1 &&
-    grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+  if [ "${setup##*.}" = sby ]; then
+    (cd "$work" && timeout "$timeout" sby -f -d run "$setup") > "$work/eqy.log" 2>&1 &&
+      grep -q "DONE (PASS" "$work/eqy.log"
+  else
+    (cd "$work" && timeout "$timeout" eqy -j "$(($(nproc) / jobs > 0 ? $(nproc) / jobs : 1))" \
+      -d run "$setup") > "$work/eqy.log" 2>&1 &&
+      grep -q "Successfully proved designs equivalent" "$work/eqy.log"
+  fi
+  if [ $? -eq 0 ]; then
     touch "$proofs/m$id-$key"
     echo survived-equivalent
   else
