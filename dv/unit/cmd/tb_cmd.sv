@@ -242,6 +242,7 @@ module tb_cmd;
   int delay_max = 6;
   bit slow_drain = 1'b0;
   bit dma_hold_busy = 1'b0;
+  int wr_hold_at = -1;
   logic [31:0] wr_err_addr = 32'hFFFF_FFF0;
   logic [31:0] rd_err_addr = 32'hFFFF_FFF0;
 
@@ -369,6 +370,8 @@ module tb_cmd;
     logic [RCMD_W-1:0] cmd;
     bit fence_exact;
     int fence_all;
+    int drop_num;
+    int old_num;
   } rd_exp_t;
 
   rd_exp_t exp_rd[$];
@@ -386,6 +389,11 @@ module tb_cmd;
   longint ref_store_lo[$];
   longint ref_store_hi[$];
   int ref_store_num[$];
+  int ref_store_count;
+  int ref_drop_num;
+  longint ref_old_lo[$];
+  longint ref_old_hi[$];
+  int ref_old_num[$];
 
   function automatic void ref_reset();
     ref_tag = 0;
@@ -397,6 +405,11 @@ module tb_cmd;
     ref_store_lo.delete();
     ref_store_hi.delete();
     ref_store_num.delete();
+    ref_store_count = 0;
+    ref_drop_num = -1;
+    ref_old_lo.delete();
+    ref_old_hi.delete();
+    ref_old_num.delete();
     exp_rd.delete();
     exp_cmp.delete();
     exp_wr.delete();
@@ -492,6 +505,13 @@ module tb_cmd;
     e.fence_exact = (fence >= 0);
     e.fence_all = ref_dropped ? ref_store_next : -1;
     if (fence >= 0) e.cmd[RCMD_FENCE_LSB+:RCMD_FENCE_W] = fence;
+
+    // Count stores from the last clear, and find the newest dropped store the load overlaps
+    e.drop_num = ref_drop_num;
+    e.old_num = -1;
+    foreach (ref_old_num[i])
+    if (hi > lo && ref_old_hi[i] > ref_old_lo[i] && lo < ref_old_hi[i] && ref_old_lo[i] < hi)
+      e.old_num = ref_old_num[i];
     exp_rd.push_back(e);
   endfunction
 
@@ -505,6 +525,8 @@ module tb_cmd;
     e.cmd[RCMD_WORDS_LSB+:RCMD_WORDS_W] = words;
     e.fence_exact = 1'b1;
     e.fence_all = -1;
+    e.drop_num = -1;
+    e.old_num = -1;
     exp_rd.push_back(e);
     ref_wgt_ptr ^= 1;
   endfunction
@@ -531,11 +553,14 @@ module tb_cmd;
     ref_store_num.push_back(ref_store_next);
     if (ref_store_lo.size() > 8) begin
       ref_dropped = 1'b1;
-      void'(ref_store_lo.pop_front());
-      void'(ref_store_hi.pop_front());
+      ref_drop_num = ref_store_count - 8;
+      ref_old_lo.push_back(ref_store_lo.pop_front());
+      ref_old_hi.push_back(ref_store_hi.pop_front());
+      ref_old_num.push_back(ref_drop_num);
       void'(ref_store_num.pop_front());
     end
     ref_store_next = (ref_store_next + 1) % 256;
+    ref_store_count++;
   endfunction
 
   function automatic logic [CCMD_W-1:0] ref_cmp(
@@ -729,6 +754,22 @@ module tb_cmd;
   int rd_seen = 0, cmp_seen = 0, wr_seen = 0;
   int stores_done_model = 0;
 
+  // Store responses since the last clear, also as they stood FENCE_LAG cycles ago. The
+  // block samples its completed-store count at least two cycles behind this model.
+  localparam int FENCE_LAG = 4;
+  int stores_done_total = 0;
+  int done_hist[FENCE_LAG];
+  int seq_rd_floor = 0;
+
+  always @(posedge clk) begin
+    if (cmd_clear) begin
+      foreach (done_hist[i]) done_hist[i] <= 0;
+    end else begin
+      for (int i = FENCE_LAG - 1; i > 0; i--) done_hist[i] <= done_hist[i-1];
+      done_hist[0] <= stores_done_total;
+    end
+  end
+
   always @(posedge clk) begin
     if (sys_rst_n && cmd_rd_valid && dma_rd_ready) begin
       automatic logic [1:0] kind = cmd_rd_cmd[RCMD_KIND_LSB+:RCMD_KIND_W];
@@ -754,15 +795,32 @@ module tb_cmd;
         else begin
           automatic rd_exp_t e = exp_rd.pop_front();
           automatic logic [RCMD_W-1:0] got = cmd_rd_cmd;
+          automatic logic [7:0] fence = got[RCMD_FENCE_LSB+:RCMD_FENCE_W];
+          automatic logic [7:0] gap = 8'(stores_done_model) - fence;
+          automatic logic [7:0] old_gap = fence - 8'(e.old_num + 1);
+
+          // The block built this command after the previous one was taken, so every
+          // response counted in the floor was visible to it
+          automatic bit drop_answered = (e.drop_num >= 0) && (seq_rd_floor > e.drop_num);
+          seq_rd_floor = done_hist[FENCE_LAG-1];
+
+          // An overlapping store that has left the table must still hold back the load
+          if (e.old_num >= 0 && stores_done_total <= e.old_num && old_gap[7])
+            fail($sformatf(
+                 "load fence %0d passes store %0d, which overlaps it and has no response",
+                 fence,
+                 e.old_num
+                 ));
           if (!e.fence_exact) begin
-            automatic logic [7:0] fence = got[RCMD_FENCE_LSB+:RCMD_FENCE_W];
-            automatic logic [7:0] gap = 8'(stores_done_model) - fence;
-            // A dropped store that may still be pending makes the load wait for every store
-            if (gap[7] && !(e.fence_all >= 0 && fence == 8'(e.fence_all)))
+            // A dropped store that may still be pending makes the load wait for every store,
+            // but once every dropped store has its response only overlapping stores count
+            if (gap[7] && !(e.fence_all >= 0 && fence == 8'(e.fence_all) && !drop_answered))
               fail($sformatf(
-                   "load fence %0d waits with no overlapping store (done %0d)",
+                   "load fence %0d waits with no overlapping store pending (done %0d, dropped %0d %s)",
                    fence,
-                   stores_done_model
+                   stores_done_model,
+                   e.drop_num,
+                   drop_answered ? "answered" : "pending"
                    ));
             got[RCMD_FENCE_LSB+:RCMD_FENCE_W] = '0;
           end
@@ -1085,13 +1143,16 @@ module tb_cmd;
     dma_wr_done_err <= 1'b0;
     dma_wr_done_status <= 1'b0;
     if (cmd_clear) done_q.delete();
-    else if (done_q.size() > 0) begin
+    else if (done_q.size() > 0 && !(wr_hold_at >= 0 && stores_done_total >= wr_hold_at)) begin
       automatic wr_done_t d = done_q.pop_front();
       dma_wr_done <= 1'b1;
       dma_wr_done_tag <= d.tag;
       dma_wr_done_err <= d.err;
       dma_wr_done_status <= d.status;
-      if (!d.status) stores_done_model = (stores_done_model + 1) % 256;
+      if (!d.status) begin
+        stores_done_model = (stores_done_model + 1) % 256;
+        stores_done_total++;
+      end
     end
   end
 
@@ -1127,7 +1188,11 @@ module tb_cmd;
   end
 
   always @(posedge clk) begin
-    if (cmd_clear) stores_done_model = 0;
+    if (cmd_clear) begin
+      stores_done_model = 0;
+      stores_done_total = 0;
+      seq_rd_floor = 0;
+    end
     dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy && (sq.size() == 0) &&
         !st_busy && (done_q.size() == 0) && !dma_hold_busy;
   end
@@ -1456,6 +1521,59 @@ module tb_cmd;
     end
   endtask
 
+  // A ten-tile layer as one job, then a 1x1 layer as the next job whose first load
+  // overlaps only the first two stores, which have left the fence table by then. Store
+  // responses stop after the first answered ones until that load has been taken.
+  task automatic run_dropped_fence(input int answered, input string what);
+    int done0 = ev_job_done;
+    int err0 = ev_error;
+    int waited = 0;
+    int reads;
+    desc_t d, e;
+    desc_t layers[$];
+    job_t first, second;
+    d = base_conv();
+    d.in_h = 40;
+    d.out_addr = 32'h000E_0000;
+    e = pointwise_after(d);
+    e.in_a = 0;
+    e.out_a = 1;
+    e.out_addr = 32'h000F_0000;
+    e.wgt_addr = 32'h0002_8000;
+
+    // Run the first layer up to its held store
+    wr_hold_at = stores_done_total + answered;
+    layers.push_back(d);
+    push_job(layers, first);
+    while ((stores_done_total < wr_hold_at || exp_rd.size() != 0 || exp_wr.size() != 0) &&
+           waited < JOB_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == JOB_TIMEOUT) fail($sformatf("%s: first layer never reached the held store", what));
+
+    // Let the second layer issue its weight load and its first input load
+    repeat (20) @(posedge clk);
+    layers.delete();
+    layers.push_back(e);
+    push_job(layers, second);
+    reads = exp_rd.size();
+    while (exp_rd.size() > reads - 2 && waited < JOB_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == JOB_TIMEOUT) fail($sformatf("%s: first load never issued", what));
+    repeat (20) @(posedge clk);
+    wr_hold_at = -1;
+
+    wait_quiet(what);
+    check_streams(what);
+    if (ev_job_done != done0 + 2) fail($sformatf("%s: jobs done not reported", what));
+    if (ev_error != err0) fail($sformatf("%s: unexpected error %h", what, last_err_code));
+    check_status(first, 0, 1'b1);
+    check_status(second, 0, 1'b1);
+  endtask
+
   // A read error on one layer: earlier layers finish, the failing one gets no status
   task automatic run_read_error(input desc_t layers[$], input logic [31:0] addr, input int layer,
                                 input string what);
@@ -1597,6 +1715,12 @@ module tb_cmd;
     e.out_pix = 1;
     e.out_addr = 32'h0008_0000;
     run_pair(d, e, "cascade pair");
+
+    // Loads behind stores that have left the fence table. They run before any clear,
+    // because the completed-store count starts from its reset value only until then.
+    $display("[%0d] load behind stores that have left the fence table", cycle);
+    run_dropped_fence(2, "load behind answered dropped stores");
+    run_dropped_fence(1, "load behind a pending dropped store");
 
     // Bad second descriptor
     $display("[%0d] bad second descriptor", cycle);
