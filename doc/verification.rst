@@ -1022,7 +1022,8 @@ killed        the log contains ``TEST FAILED`` (the cycle watchdog
               included) or a Verilator ``%Error`` such as a failed checker
               assertion
 survived      the test ends with ``TEST PASSED``
-equivalent    a survivor whose ``dv/mutants/eqy/m<id>.eqy`` proof passes
+equivalent    a survivor whose ``dv/mutants/eqy/m<id>.eqy`` or
+              ``m<id>.sby`` proof passes
 waived        a survivor listed in ``dv/mutants/eqy/waivers.tsv``
 open          a survivor listed in ``dv/mutants/open.tsv``, a known issue
 nobuild       Verilator or the C++ compiler reports an error
@@ -1043,6 +1044,22 @@ hash of the proof file and of both RTL trees, so an unchanged pair is not
 proved again. As a check of the setup, the same script run on the killed
 mutant 26 (``wf_opf_wgt``) fails as it should.
 
+The eqy proofs match the two designs register by register, so they cannot
+show that a changed reset value is harmless. Such a row gets a sequential
+proof in ``dv/mutants/eqy/m<id>.sby`` instead, which the runner hands to
+SymbiYosys in the same folder and judges by its ``PASS``. The proof reads
+both copies of the module, exposes every register except the mutated one as
+an output of each copy, and builds a miter that asserts that the outputs and
+these registers are equal in every cycle. Both copies power up in the same
+state (all zeros), reset is a free input that may come in any cycle, and
+the proof is by k-induction with depth 4 on the real parameters. Row 36 also
+needs an invariant that induction cannot find by itself: the two copies of
+``sq_row_base`` may differ only while the store sequencer is in ``SQ_IDLE``,
+because every store command loads the row base before the walk starts. Each
+proof takes about 30 s. As a check of the setup, ``m36.sby`` fails on the
+killed mutant 22 and on a copy whose store command no longer loads the row
+base, and ``m37.sby`` fails on the mutant of row 31.
+
 Results
 ~~~~~~~
 
@@ -1051,7 +1068,11 @@ Rows 1, 6, 8, 16, 18 and 30 lost their lines when the command processor,
 the write engine and the term encoder were rewritten, so the draw script
 added rows 31 to 37 to bring the table back to 30 live rows. The figures
 below are from ``make mutants`` on the merged tree (``MUTANT_JOBS=3``,
-1,018 s of wall time on a shared machine) and the open-row check of row 37.
+1,018 s of wall time on a shared machine). Rows 31, 36 and 37 were run
+again after the new ``tb_cmd`` case and the sequential proofs were added,
+each with ``dv/mutants/run.sh <id>`` and its baseline (``MUTANT_JOBS=1``,
+``JOBS=2``). Row 31 was killed in 191 s, and rows 36 and 37 survived their
+tests and were proved equivalent, in 22 s and 194 s including the test.
 
 === ===================== ===================================================
 ID  Line                  Reason for removal
@@ -1095,28 +1116,37 @@ ID  Unit             Kind    Verdict      Catching test or reason
 28  wf_cmd           data    killed       tb_cmd
 29  wf_tenc_ser      data    killed       tb_tenc
 30  wf_tenc          data    line gone    the pair counts no longer widen by a loop
-31  wf_cmd_stat      control open         see ``dv/mutants/open.tsv``
+31  wf_cmd_stat      control killed       tb_cmd
 32  wf_cmd_seq       control killed       tb_cmd
 33  wf_post          control killed       tb_post
 34  wf_cmd_seq       control killed       tb_cmd
 35  wf_dma_wr_seq    data    killed       tb_dma
-36  wf_dma_wr_seq    data    open         see ``dv/mutants/open.tsv``
-37  wf_cmd_stat      data    open         see ``dv/mutants/open.tsv``
+36  wf_dma_wr_seq    data    equivalent   ``m36.sby``
+37  wf_cmd_stat      data    equivalent   ``m37.sby``
 === ================ ======= ============ ==========================================
 
-Of the 30 live rows, 24 are killed, 2 are proved equivalent and 1 is waived.
-Three survive. Each of them was drawn after its unit's tests were written,
-so, like a new test that fails, it stays in the table as a known issue: it
-is listed with its reason in ``dv/mutants/open.tsv``, reported as ``open``
-by the runner, and not counted in the closing line. A row that is not in
-that list and survives fails the target. The three open rows are reset
-values. Row 31 changes the reset value of the completed-store count, which
-only delays a load behind a store that has left the 8-entry fence table, and
-``tb_cmd`` accepts any such wait. Rows 36 and 37 change the reset values of
-``sq_row_base`` and ``tenc_step_s1``, which are loaded before any read or
-count only into a valid layer entry. They look unobservable, but the eqy
-partition proof fails on them because the reset values differ, and no
-sequential proof has been written.
+Of the 30 live rows, 25 are killed, 4 are proved equivalent and 1 is
+waived, so no row is open. A survivor of a row drawn after its unit's tests
+were written stays in the table as a known issue, like a new test that
+fails: it is listed with its reason in ``dv/mutants/open.tsv``, reported as
+``open`` by the runner, and not counted in the closing line. A row that is
+not in that list and survives fails the target. The list is empty now.
+
+Rows 31, 36 and 37 change reset values. Row 31 starts the completed-store
+count of ``wf_cmd_stat`` at 255, so until the first clear the sequencer sees
+every store one response late. That only matters for a load behind a store
+that has left the 8-entry fence table. ``tb_cmd`` runs a ten-tile layer and
+then a 1x1 layer as the next job, whose first load overlaps only the first
+two stores, and holds the write responses after the first one or two
+stores. With both dropped stores answered, the load overlaps no pending
+store and must start at once, which the mutant misses because it still
+counts the second store as pending. With only the first one answered, the
+load must wait for the second. The case runs before the first clear of the
+test, because a clear sets the count to zero. Rows 36 and 37 change the
+reset values of ``sq_row_base``, which every store command loads before the
+walk reads it, and ``tenc_step_s1``, which counts only into a valid layer
+entry and no entry is valid in the first cycle after reset. Both are proved
+equivalent by the sequential proofs above.
 
 Cost
 ~~~~
@@ -1131,6 +1161,45 @@ eight-core machine that was running other builds. From these parts, 30 rows with
 testbenches take about 35 minutes of processor time, and the three ``eqy``
 proofs, which take 8 to 9 minutes each, add about 25, so the step needs
 about half an hour of wall time on two cores.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The testbench checks below were shown to fire with deliberate test bugs,
+which are faults applied to a copy of the RTL outside the repository and
+never to the repository itself. The four top-level faults were built into
+one copy, each enabled by its own plusarg, and that copy passes
+``chain3_fence`` with none of them enabled. These faults sit outside the
+blocks that the bound fence checkers watch, so the memory model and the
+output check are the first to see them.
+
+=================== ====================================== ================= ======================================
+Check               Fault in the copy                      Run               Outcome
+=================== ====================================== ================= ======================================
+``tb_cmd``, load    mutant 31, completed-store count       ``make unit-cmd`` fails with "load fence 15 waits with
+behind answered     starts at 255                                            no overlapping store pending"
+dropped stores
+``tb_cmd``, load    ``wf_cmd_seq`` ignores a dropped store ``make unit-cmd`` fails with "load fence 17 passes store
+behind a pending    that lacks its response                                  17, which overlaps it and has no
+dropped store                                                                response"
+AXI memory read     ``wf_cmd`` sets the fence of every     ``chain3_fence``  fails the output check on 8 words, no
+order               load to the completed-store count                        memory report
+AXI memory read     ``wf_cmd`` lowers the fence of every   ``chain3_fence``  fails the output check on 8 words, no
+order               load by one store                                        memory report
+AXI memory read     the read engine sees the completed-    ``chain3_fence``  fails the output check on 8 words, no
+order               store count one store ahead                              memory report
+AXI memory read     the read engine counts one more store  ``chain3_fence``  the memory reports "read at 00003c00
+order               as complete while any write burst                        len 15 overlaps write at 00003c00
+                    awaits its response (``wf_dma``)                         awaiting its data" at cycle 10658,
+                                                                             and the testbench ends with
+                                                                             ``TEST FAILED``
+=================== ====================================== ================= ======================================
+
+Note that the memory model can only flag writes whose address it has
+accepted. In the first three top-level faults the early load of
+``0x3C00`` is issued at cycle 10523, before the store of that row sends its
+address (its first beat is at cycle 10651), so only the output check
+catches the stale data.
 
 Continuous integration
 ----------------------
