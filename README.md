@@ -113,7 +113,7 @@ regression list without its 200 random seeds.
 | Check | Figure | Target |
 |---|---|---|
 | Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points | `make coverage` |
-| Mutants | 30 live rows: 24 killed, 2 proved equivalent, 1 waived, 3 open | `make mutants` |
+| Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 seeds bit-exact (regression list, measured before the last merges), 6 in CI | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
@@ -153,10 +153,6 @@ found by a probe or by reading the design.
   the exponent histogram of each PE (13,560 cells) dominates. The term
   encoder, operand fetch, post-processor and DMA were reduced (see
   `doc/implementation.rst`); the histogram was not.
-- Three mutants survive and stay open (`dv/mutants/open.tsv`): rows 31, 36
-  and 37, all reset values. Row 31 needs a `tb_cmd` check after a store
-  has left the fence table; rows 36 and 37 look unobservable but are not
-  proved.
 - One cover point is missed: a job push in the exact cycle in which a
   queued job starts, because the scripts place their pushes by time. It has
   a written reason but no case. Verilator folds the cover points of a
@@ -182,9 +178,11 @@ found by a probe or by reading the design.
   drain acknowledge, which costs one cycle per held pass.
 - The post-processor lanes run on gated clocks. Their hold margin (0.123 ns)
   was measured with ideal clocks.
-- The testbench memory reports a read that overlaps a write burst still
-  waiting for its response, and no case triggers it, but no fault was
-  planted to show that the report fires.
+- The testbench memory flags a read only against write bursts whose
+  address it has accepted. A deliberate fault that lets the read engine
+  count a store in flight as complete makes it fire in `chain3_fence`, but
+  faults that send a load before its store's first address are caught only
+  by the output check.
 - CI runs lint, elaboration, the unit and top-level tests, the model
   self-test, the proofs, coverage and the mutants. The whole `make ci` has
   not been timed in one run. On eight cores shared with other builds, lint
