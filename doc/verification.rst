@@ -284,7 +284,7 @@ from the design. Cycles count from the JOB_PUSH access phase.
   read of this kind returns new data and no output check can see it. The
   memory model now reports every read address that overlaps a write burst
   still waiting for its data or its response, and no case of the CI list
-  triggers it. No fault was planted to show that this report fires.
+  triggers it. Deliberate test bugs lists a fault that makes it fire.
 
 Gesture network
 ~~~~~~~~~~~~~~~
