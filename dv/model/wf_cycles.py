@@ -1,16 +1,18 @@
 # Transaction-level cycle model
 
+import bisect
 import sys
 from collections import deque
 from dataclasses import dataclass, field
 
-from wf_layer import OP_FC, WGT_SLOT_WORDS, ceil_div
+from wf_layer import OP_DWCONV, OP_FC, WGT_SLOT_WORDS, ceil_div
 
 MAX_BEATS = 16
 READ_BURSTS = 8
 READ_BEATS = 64
 WRITE_BURSTS = 8
 WRITE_BEATS = 64
+STATUS_BEATS = 4
 
 
 @dataclass
@@ -18,28 +20,44 @@ class Latencies:
     """Memory settings and block latencies in cycles, as the verification guide lists them."""
     axi_latency: int = 40
     ready_rate: float = 0.8
-    cmd_start: int = 1
-    desc_fetch: int = 7
-    job_leave: int = 17
-    desc_ahead: int = 17
+    cmd_start: int = 2
+    desc_fetch: int = 6
+    desc_check: int = 11
+    desc_ahead: int = 6
     desc_pair: int = 8
-    load_start: int = 36
-    fc_load_start: int = 25
+    check_after: int = 10
+    job_leave: int = 1
+    seq_free: int = 2
+    store_issue: int = 3
+    cmd_accept: int = 1
+    walk_ahead: int = 1
+    walk_steps: int = 8
+    load_start: int = 13
+    fc_load_start: int = 14
     ar_spacing: int = 3
-    read_free: int = 2
-    step_lead: int = 10
+    ar_next: int = 5
+    ar_next_input: int = 15
+    read_free: int = 3
+    row_land: int = 6
+    read_step: int = 4
+    read_issue: float = 1.5
+    read_window: int = 4
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
     release_read: int = 4
-    release_ahead: int = 2
     release_address: int = 7
+    post_slot: int = 5
+    store_release: int = 7
     post_fill: int = 18
-    store_lead: int = 27
+    row_done: int = 17
+    store_lead: int = 2
+    store_read: int = 5
+    status_address: int = 10
     cascade_done: int = 0
-    cascade_lead: int = 5
-    entry_free: int = 3
-    post_slot: int = 2
+    cascade_lead: float = 1.5
+    entry_free: int = 4
+    entry_free_cascade: int = 2
 
 
 @dataclass
@@ -70,14 +88,15 @@ def bursts(addr, words):
 class ReadChannel:
     def __init__(self, lat):
         self.lat = lat
-        self.ar_free = 0.0
+        self.ar_last = -1e9
         self.r_next = 0.0
         self.outstanding = deque()
 
-    def burst(self, ready, beats):
+    def burst(self, ready, beats, spacing):
+        """Issue one burst no earlier than spacing cycles after the previous address."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
-        t = max(ready, self.ar_free)
+        t = max(ready, self.ar_last + spacing)
 
         # Keep within 8 bursts and 64 buffered beats, freed beat by beat
         while self.outstanding and self.outstanding[0][1] <= t:
@@ -94,7 +113,7 @@ class ReadChannel:
 
         # Issue the address, then stream the beats in order
         t_ar = t + wait
-        self.ar_free = t_ar + lat.ar_spacing
+        self.ar_last = t_ar
         first = max(t_ar + lat.axi_latency + wait, self.r_next)
         last = first + (beats - 1) / lat.ready_rate
         self.r_next = last + 1.0 / lat.ready_rate
@@ -110,42 +129,71 @@ class WriteChannel:
         self.read_next = 0.0
         self.buffered = deque()
         self.outstanding = deque()
+        self.records = deque()
 
-    def store(self, ready, runs):
-        """Issue the bursts of one store and return the last address and the last response."""
+    def record(self, ready):
+        """Queue a status record that may be addressed from cycle ready on."""
+        self.records.append(ready)
+
+    def _address(self, ready, beats):
+        """Address one burst from cycle ready and return its first and last W beat and its
+        response."""
         lat = self.lat
         wait = 1.0 / lat.ready_rate - 1.0
-        read = max(ready, self.read_next)
-        last_aw = ready
-        response = ready
-        for addr, words in runs:
-            for _, beats in bursts(addr, words):
+        t = max(ready, self.aw_free)
+        while self.outstanding and self.outstanding[0] <= t:
+            self.outstanding.popleft()
+        if len(self.outstanding) >= WRITE_BURSTS:
+            t = max(t, self.outstanding.popleft())
+        t_aw = t + wait
+        self.aw_free = t_aw + 1.0
+        first = max(t_aw + 1.0 + wait, self.w_next)
+        last = first + (beats - 1) / lat.ready_rate
+        self.w_next = last + 1.0 / lat.ready_rate
 
-                # Read the burst from the scratchpad into the 64-beat buffer
-                while self.buffered and sum(b for _, b in self.buffered) + beats > WRITE_BEATS:
-                    read = max(read, self.buffered.popleft()[0])
-                read += beats
+        # The memory answers a latency after the address, once every beat is in
+        done = max(t_aw + lat.axi_latency, last + 1.0) + wait
+        self.outstanding.append(done)
+        return first, last, done
 
-                # Address only a fully buffered burst, within 8 outstanding
-                t = max(read, self.aw_free)
-                while self.outstanding and self.outstanding[0] <= t:
-                    self.outstanding.popleft()
-                if len(self.outstanding) >= WRITE_BURSTS:
-                    t = max(t, self.outstanding.popleft())
-                t_aw = t + wait
-                self.aw_free = t_aw + 1.0
-                first = max(t_aw + 1.0 + wait, self.w_next)
-                last = first + (beats - 1) / lat.ready_rate
-                self.w_next = last + 1.0 / lat.ready_rate
-                self.buffered.append((last, beats))
+    def _records_before(self, t):
+        """Address the status records that wait at a burst boundary before cycle t."""
+        while self.records and self.records[0] <= max(t, self.aw_free):
+            self._address(self.records.popleft(), STATUS_BEATS)
 
-                # The memory answers a latency after the address, once every beat is in
-                done = max(t_aw + lat.axi_latency, last + 1.0) + wait
-                self.outstanding.append(done)
-                last_aw = max(last_aw, t_aw)
-                response = max(response, done)
+    def flush(self):
+        while self.records:
+            self._address(self.records.popleft(), STATUS_BEATS)
+
+    def store(self, rows):
+        """Issue the bursts of one store, given (ready, runs) per row, and return its last
+        scratchpad read request and its last response.
+
+        The store sequencer waits at each row's first burst and requests the row
+        store_lead cycles after the row is ready and the sequencer has arrived.
+        """
+        lat = self.lat
+        read = self.read_next
+        last_read = response = max((ready for ready, _ in rows), default=self.read_next)
+        for ready, runs in rows:
+            read = max(read + lat.store_lead, ready + lat.store_lead)
+            for addr, words in runs:
+                for _, beats in bursts(addr, words):
+
+                    # Read the burst from the scratchpad into the 64-beat buffer
+                    while self.buffered and sum(b for _, b in self.buffered) + beats > WRITE_BEATS:
+                        read = max(read, self.buffered.popleft()[0])
+                    read += beats
+                    last_read = read - 1
+
+                    # Address only a fully buffered burst, behind any waiting status record
+                    buffered = last_read + lat.store_read + 1
+                    self._records_before(buffered)
+                    _, last, done = self._address(buffered, beats)
+                    self.buffered.append((last, beats))
+                    response = max(response, done)
         self.read_next = read
-        return last_aw, response
+        return last_read, response
 
 
 @dataclass(eq=False)
@@ -174,6 +222,10 @@ class Unit:
     rows_from: ReadItem = None
     row_needs: list = field(default_factory=list)
     before_last: list = field(default_factory=list)
+    planes: int = 1
+    ready_last: float = 0.0
+    lengths: list = field(default_factory=list)
+    first_step: int = 0
     body_end: float = None
     end: float = None
 
@@ -181,25 +233,39 @@ class Unit:
 @dataclass(eq=False)
 class StoreItem:
     layer: int
-    runs: list
+    rows: list
     byte_lo: int
     byte_hi: int
     fill_unit: int
-    release: float = None
+    last_read: float = None
     response: float = None
 
 
-def store_runs(layer, y_lo, y_hi):
-    """Return the contiguous word runs of the stored rows [y_lo, y_hi)."""
-    runs = []
+def row_runs(layer, y):
+    """Return the contiguous word runs of stored row y."""
     wpp = layer.out_wpp
-    for y in range(y_lo, y_hi):
-        row = layer.out_addr + 8 * y * layer.out_pitch
-        if layer.out_pix == wpp:
-            runs.append((row, layer.st_w * wpp))
+    row = layer.out_addr + 8 * y * layer.out_pitch
+    if layer.out_pix == wpp:
+        return [(row, layer.st_w * wpp)]
+    return [(row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w)]
+
+
+def tile_rows(layer, y_lo, y_hi, pair_end):
+    """Return (stored row, unit that completes it) for a row tile, None for the full slot.
+
+    A completed row pair gives two stored rows, or one pooled row, and the
+    tile's last stored row waits for the full slot.
+    """
+    rows = []
+    for y in range(y_lo, y_hi, 2):
+        if layer.pool:
+            if y + 1 < y_hi and (y >> 1) < layer.st_h:
+                rows.append((y >> 1, pair_end[y]))
         else:
-            runs.extend((row + 8 * x * layer.out_pix, wpp) for x in range(layer.st_w))
-    return runs
+            rows.extend((r, pair_end[y]) for r in range(y, min(y + 2, y_hi)))
+    if rows:
+        rows[-1] = (rows[-1][0], None)
+    return rows
 
 
 def pass_row_needs(layer, record, lengths, first_row):
@@ -229,7 +295,9 @@ def input_rows(layer, y_lo, y_hi):
 class JobModel:
     """Predict per-layer cycles of the jobs of one case, all pushed at once."""
 
-    def __init__(self, jobs, lat=None):
+    def __init__(self, jobs, lat=None, failing=None):
+        """failing is (job index, layer index) of a descriptor that is fetched after the
+        modelled layers and fails its check, or None."""
         self.lat = lat or Latencies()
         self.layers = []
         self.job_of = []
@@ -241,6 +309,13 @@ class JobModel:
                 self.job_of.append(job_index)
                 self.first_in_job.append(index == 0)
                 self.desc_addr.append(job["desc_addr"] + 64 * index)
+
+        # Fetch a failing descriptor ahead like any other
+        if failing is not None:
+            job_index, index = failing
+            self.job_of.append(job_index)
+            self.first_in_job.append(index == 0)
+            self.desc_addr.append(jobs[job_index]["desc_addr"] + 64 * index)
         self.push_time = [job.get("push_time", 0) for job in jobs]
         self.rd = ReadChannel(self.lat)
         self.wr = WriteChannel(self.lat)
@@ -256,10 +331,13 @@ class JobModel:
         self.layer_units = []
         self.layer_stores = [[] for _ in range(count)]
         self.fill_time = {}
+        self.row_time = {}
         self.slot_release = {}
         self.ring_release = [None, None]
         self.ring_index = 0
-        desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(count)]
+        self.step_count = 0
+        self.commands = []
+        desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(len(self.desc_addr))]
         bodies = []
         for m, (layer, schedule) in enumerate(self.layers):
             body = []
@@ -271,11 +349,22 @@ class JobModel:
             self.layer_units.append((first_unit, len(self.units)))
             bodies.append(body)
 
-        # Fetch every descriptor one layer ahead, across jobs as well
+        self.unit_first_step = [unit.first_step for unit in self.units]
+        self.layer_commands = [[] for _ in range(count)]
+        for k, command in enumerate(self.commands):
+            self.layer_commands[command[0]].append(k)
+
+        # Read each descriptor ahead of the loads of the layer whose hand-over requests it
+        ahead = [[] for _ in range(count)]
+        for k in range(1, len(desc)):
+            trigger = k - 1
+            if (not self.first_in_job[k] and self._casout(k - 1) and self._same_job(k - 2, k)
+                    and self._casout(k - 2)):
+                trigger = k - 2
+            ahead[trigger].append(desc[k])
         self.reads = [desc[0]]
         for m in range(count):
-            if m + 1 < count:
-                self.reads.append(desc[m + 1])
+            self.reads.extend(ahead[m])
             self.reads.extend(bodies[m])
         self.desc_item = desc
 
@@ -293,8 +382,13 @@ class JobModel:
         return item, slot
 
     def _new_unit(self, m, duration, pixels, pass_end, last):
-        unit = Unit(len(self.units), m, duration, pixels, pass_end, last,
-                    self.layers[m][0].out16)
+        layer = self.layers[m][0]
+        unit = Unit(len(self.units), m, duration, pixels, pass_end, last, layer.out16)
+        unit.first_step = self.step_count
+        if layer.op == OP_DWCONV:
+            unit.planes = 2 if layer.act16 else 1
+        else:
+            unit.planes = min(layer.wpc, layer.in_wpp)
         self.units.append(unit)
         return unit
 
@@ -338,6 +432,7 @@ class JobModel:
 
             # Run the passes of every weight tile
             last_unit = None
+            pair_end = {}
             streaming = in_item is not None and bool(in_item.runs)
             for j, (g_lo, g_hi) in enumerate(weight_tiles):
                 if loads[j] is None:
@@ -345,13 +440,17 @@ class JobModel:
                                                  (g_hi - g_lo) * gw, body)
                     shared = loads[j]
                 w_item, w_slot = loads[j]
+                passes_first = len(self.units)
                 for n, p in enumerate(passes_by_tile[(i, j)]):
                     record = schedule.passes[p]
                     lengths = schedule.lengths[record.first_step:
                                                record.first_step + record.steps]
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
-                    unit.before_last = [int(x) for x in lengths[-3:-1]]
+                    unit.before_last = [int(x) for x in lengths[-5:-1]]
+                    unit.lengths = [int(x) for x in lengths]
+                    self.step_count += len(unit.lengths)
+                    pair_end[record.y] = unit.index
                     if streaming:
                         unit.rows_from = in_item
                         unit.row_needs = pass_row_needs(layer, record, lengths, lo)
@@ -364,6 +463,8 @@ class JobModel:
                         if j == 0:
                             unit.release = self._slot_gate(layer.out_slot(i))
                     last_unit = unit
+                self.commands.append((m, passes_first, last_unit.index,
+                                      j == len(weight_tiles) - 1))
 
                 # Release the weight slot after the tile's last pass
                 if not single or i == len(row_tiles) - 1:
@@ -380,11 +481,13 @@ class JobModel:
             if layer.casout:
                 self.slot_release[out_slot] = None
                 continue
+            rows = [(row_runs(layer, y), unit) for y, unit in
+                    tile_rows(layer, y_lo, y_hi, pair_end)]
             if layer.pool:
                 s_lo, s_hi = y_lo >> 1, min(y_hi >> 1, layer.st_h)
             else:
                 s_lo, s_hi = y_lo, y_hi
-            store = StoreItem(m, store_runs(layer, s_lo, s_hi),
+            store = StoreItem(m, rows,
                               layer.out_addr + 8 * s_lo * layer.out_pitch,
                               layer.out_addr + 8 * s_hi * layer.out_pitch, last_unit.index)
             self.stores.append(store)
@@ -429,14 +532,17 @@ class JobModel:
             for chunk in range(record.steps):
                 length = int(schedule.lengths[step])
                 unit = self._new_unit(m, length, 1, chunk == record.steps - 1, length)
+                unit.lengths = [length]
+                self.step_count += 1
                 unit.reads = [seg_items[(int(schedule.wgt_hi[step]) - 1) // WGT_SLOT_WORDS]]
                 if step == 0:
                     unit.reads.append(in_item)
                     unit.release = self._slot_gate(layer.out_a)
                 step += 1
         last_unit = self.units[-1]
+        self.commands.append((m, first_unit, last_unit.index, True))
         self.slot_release[layer.in_a] = ("unit", last_unit.index)
-        store = StoreItem(m, [(layer.out_addr, layer.out_wpp)], layer.out_addr,
+        store = StoreItem(m, [([(layer.out_addr, layer.out_wpp)], None)], layer.out_addr,
                           layer.out_addr + 8 * layer.out_wpp, last_unit.index)
         self.stores.append(store)
         self.layer_stores[m].append(store)
@@ -454,7 +560,9 @@ class JobModel:
         self.slot_wait = (0.0, 0.0)
         self.prev_end = 0.0
         self.layer_start = {}
-        self.issue_time = {}
+        self.taken_time = {}
+        self.accept_time = {}
+        self.step_start = []
         self.completion = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
@@ -467,33 +575,38 @@ class JobModel:
         return self.result
 
     def _event(self, event):
+        """Return the first read address of a load that waits for a slot release."""
         kind, target = event
+        lat = self.lat
         if kind == "unit":
-            self._advance_units(target)
-            unit = self.units[target]
-            return self._release(unit)
+            return self._release(self.units[target]) + lat.release_address
         self._advance_store(target)
-        return target.release
+        return target.last_read + lat.store_release + lat.release_address - lat.post_slot
 
     def _slot_free(self, event):
-        """Return the cycle in which a slot's earlier user releases it."""
+        """Return the first pixel cycle of a pass that waits for a slot release."""
         kind, target = event
+        lat = self.lat
         if kind == "unit":
-            self._advance_units(target)
-            return self._release(self.units[target]) - self.lat.release_address
+            return self._release(self.units[target]) + lat.post_slot
         self._advance_store(target)
-        return target.release
+        return target.last_read + lat.store_release
 
     def _release(self, unit):
-        """Return the first read address of a load that waits for the slot a step releases.
+        """Return the last operand read request of the releasing step.
 
-        The operand fetch requests the releasing step's last read up to
-        release_ahead steps ahead of it, and at least release_read cycles before it.
+        The reads of step i start once step i - 4 has started and the reads of
+        step i - 1 are done, or later when its operands arrive, and come at
+        least release_read cycles before the step.
         """
         lat = self.lat
-        start = unit.end - unit.last
-        back = lat.release_ahead
+        self._advance_units(unit.index)
+        last_start = unit.end - unit.last
+
+        # Walk back to the start of step i - 4
+        back = lat.read_window
         current = unit
+        start = last_start
         body_end = unit.body_end
         while back > 0:
             for length in reversed(current.before_last):
@@ -508,54 +621,117 @@ class JobModel:
             start = current.end - current.last
             body_end = current.body_end
             back -= 1
-        return start - lat.release_read + lat.release_address
+        spread = 2 * (unit.planes - 1)
+        request = max(start + lat.read_issue + spread, unit.ready_last - lat.read_step)
+        return min(request, last_start - lat.release_read)
 
     def _start(self, m):
         if m not in self.layer_start:
             if self.first_in_job[m]:
 
-                # A queued job leaves the queue once its first descriptor is requested
+                # A queued job leaves the queue once the last layer ahead of it is taken
                 t = float(self.push_time[self.job_of[m]] + self.lat.cmd_start)
                 if m >= 1:
-                    t = max(t, self._request(m) + self.lat.job_leave)
+                    t = max(t, self._taken(m - 1) + self.lat.job_leave)
             else:
                 t = self._completion(m - 1)
             self.layer_start[m] = t
         return self.layer_start[m]
 
-    def _request(self, m):
-        """Return the cycle from which the descriptor of layer m can be read."""
+    def _casout(self, m):
+        return 0 <= m < len(self.layers) and self.layers[m][0].casout
+
+    def _same_job(self, a, b):
+        return a >= 0 and self.job_of[a] == self.job_of[b]
+
+    def _request(self, k):
+        """Return ARVALID of the descriptor read of layer k."""
         lat = self.lat
-        if m == 0:
-            return self._start(0) + lat.desc_fetch
-        if self.layers[m - 1][0].casout:
-            t = self._check(m - 1) + lat.desc_pair
-        else:
-            setup = lat.fc_load_start if self.layers[m - 1][0].op == OP_FC else lat.load_start
-            t = self._issue(m - 1) - (setup - lat.desc_ahead)
-        if self.first_in_job[m]:
-            t = max(t, self.push_time[self.job_of[m]] + lat.cmd_start + lat.desc_fetch)
-        return t
+        if self.first_in_job[k]:
+            return self._start(k) + lat.desc_fetch
+
+        # A CASOUT layer reads the next descriptor for its own check
+        if not self._casout(k - 1):
+            return self._taken(k - 1) + lat.desc_ahead
+        if self._same_job(k - 2, k) and self._casout(k - 2):
+            return self._taken(k - 2) + lat.desc_ahead
+        return self._check(k - 1) + lat.desc_pair
 
     def _check(self, m):
         self._advance_reads(self.desc_item[m])
         return self.desc_item[m].done
 
-    def _issue(self, m):
-        if m in self.issue_time:
-            return self.issue_time[m]
+    def _taken(self, m):
+        """Return the cycle in which the sequencer takes layer m."""
+        if m in self.taken_time:
+            return self.taken_time[m]
         lat = self.lat
-        layer = self.layers[m][0]
-        setup = lat.fc_load_start if layer.op == OP_FC else lat.load_start
-        t = self._check(m) + setup
-        if layer.casout and m + 1 < len(self.layers):
-            t = max(t, self._check(m + 1) + setup)
+        checked = m + 1 if self._casout(m) and m + 1 < len(self.desc_item) else m
+        t = self._check(checked) + lat.desc_check
+
+        # Check only after the layer ahead is taken, and wait for the sequencer
+        if m >= 1:
+            t = max(t, self._taken(m - 1) + lat.check_after)
+            t = max(t, self._seq_done(m - 1) + lat.seq_free)
 
         # Wait for the layer entry that layer m - 2 frees when it completes
         if m >= 2:
-            t = max(t, self._completion(m - 2) + lat.entry_free)
-        self.issue_time[m] = t
+            free = lat.entry_free_cascade if self._casout(m - 2) else lat.entry_free
+            t = max(t, self._completion(m - 2) + free)
+        self.taken_time[m] = t
         return t
+
+    def _step(self, j):
+        """Return the start of global step j."""
+        unit = bisect.bisect_right(self.unit_first_step, j) - 1
+        self._advance_units(unit)
+        return self.step_start[j]
+
+    def _generated(self, k):
+        """Return the cycle in which the operand fetch generates the last step of command k."""
+        lat = self.lat
+        unit = self.units[self.commands[k][2]]
+        j = unit.first_step + len(unit.lengths) - 1
+        t = self._accept(k)
+        if j >= lat.walk_steps:
+            t = max(t, self._step(j - lat.walk_steps) + lat.walk_ahead)
+        return t
+
+    def _accept(self, k):
+        """Return the cycle in which the operand fetch accepts compute command k.
+
+        Its queue holds the command being walked and one more, so command k
+        waits until the last step of command k - 2 is generated.
+        """
+        if k in self.accept_time:
+            return self.accept_time[k]
+        lat = self.lat
+        m = self.commands[k][0]
+        if k == 0 or self.commands[k - 1][0] != m:
+            t = self._taken(m)
+        else:
+            t = self._accept(k - 1)
+            if self.commands[k - 1][3] and not self.layers[m][0].casout:
+                t += lat.store_issue
+        if k >= 2:
+            t = max(t, self._generated(k - 2) + lat.cmd_accept)
+        self.accept_time[k] = t
+        return t
+
+    def _seq_done(self, m):
+        """Return the cycle in which the sequencer has issued the last command of layer m."""
+        lat = self.lat
+        k = self.layer_commands[m][-1]
+        t = self._accept(k)
+        if not self.layers[m][0].casout:
+            t += lat.store_issue
+        return t
+
+    def _issue(self, m):
+        """Return ARVALID of the first load of layer m."""
+        lat = self.lat
+        setup = lat.fc_load_start if self.layers[m][0].op == OP_FC else lat.load_start
+        return self._taken(m) + setup
 
     def _completion(self, m):
         if m not in self.completion:
@@ -592,9 +768,11 @@ class JobModel:
                         t = max(t, store.response)
             done = t
             item.run_done = []
+            spacing = lat.ar_next_input if item.kind == "act" else lat.ar_next
             for addr, words in item.runs:
                 for _, beats in bursts(addr, words):
-                    done = max(done, self.rd.burst(t, beats))
+                    done = max(done, self.rd.burst(t, beats, spacing))
+                    spacing = lat.ar_spacing
                 item.run_done.append(done)
             item.done = done
             self.read_cursor += 1
@@ -607,15 +785,18 @@ class JobModel:
             first_of_layer = unit.index == self.layer_units[m][0]
 
             # Wait for operands and cascaded input
+            reads = 2 * (unit.planes - 1) + lat.read_step
+            lead = lat.row_land + reads
             data_ready = 0.0
             for item in unit.reads:
                 self._advance_reads(item)
-                data_ready = max(data_ready, item.done + lat.step_lead)
+                data_ready = max(data_ready, item.done + lead)
             if unit.cascade_from >= 0:
                 _, producer_end = self.layer_units[unit.cascade_from]
-                data_ready = max(data_ready, self.fill_time[producer_end - 1] + lat.cascade_lead)
+                data_ready = max(data_ready,
+                                 self.fill_time[producer_end - 1] + lat.cascade_lead + reads)
             if first_of_layer:
-                data_ready = max(data_ready, self._issue(m) + lat.step_lead)
+                data_ready = max(data_ready, self._issue(m) + lead)
             self.post_gate.extend(event for event in unit.release if event is not None)
             free = self.prev_end
             begin = max(free, data_ready)
@@ -628,22 +809,26 @@ class JobModel:
             # Wait step by step for the input rows as they land
             cursor = begin
             position = 0
+            unit.ready_last = data_ready
+            held = {}
             if unit.rows_from is not None:
                 self._advance_reads(unit.rows_from)
                 landed = unit.rows_from.run_done
                 for offset, row in unit.row_needs:
                     cursor += offset - position
                     position = offset
-                    ready = landed[row] + lat.step_lead
+                    ready = landed[row] + lead
+                    unit.ready_last = max(unit.ready_last, ready)
                     if ready > cursor:
                         self.result[m].dma_wait += ready - cursor
+                        held[offset] = ready - cursor
                         cursor = ready
 
-            # Hold the last step of a pass until every earlier pass is acknowledged
+            # Hold the last step of a pass until the cycle after every earlier pass is acknowledged
             body_end = cursor + unit.duration - unit.last - position
             last_begin = body_end
             if unit.pass_end and self.acks:
-                last_begin = max(body_end, self.acks[-1])
+                last_begin = max(body_end, self.acks[-1] + 1)
 
             # Count the part of the hold in which the post-processor waited for its slot
             slot_lo, slot_hi = self.slot_wait
@@ -653,6 +838,16 @@ class JobModel:
             unit.body_end = body_end
             unit.end = last_begin + unit.last
             self.prev_end = unit.end
+
+            # Note the start of every step for the operand fetch walk
+            t = begin
+            offset = 0
+            for length in unit.lengths[:-1]:
+                t += held.get(offset, 0.0)
+                self.step_start.append(t)
+                t += length
+                offset += length
+            self.step_start.append(last_begin)
 
             # Post-process the finished pass
             if unit.pass_end:
@@ -666,10 +861,11 @@ class JobModel:
                     slot_free = max(slot_free, self._slot_free(event) + lat.post_slot)
                 self.post_gate = []
                 self.slot_wait = (post_begin, slot_free)
-                ack = slot_free + cycles + lat.post_ack
-                self.post_free = ack
+                ack = slot_free + cycles - 1 + lat.post_ack
+                self.post_free = slot_free + cycles
                 self.acks.append(ack)
                 self.fill_time[unit.index] = ack + lat.post_fill
+                self.row_time[unit.index] = ack + lat.row_done
             self.unit_cursor += 1
             self._issue_stores()
 
@@ -679,11 +875,19 @@ class JobModel:
             if store.fill_unit >= self.unit_cursor:
                 return
             lat = self.lat
-            ready = self.fill_time[store.fill_unit] + lat.store_lead
-            last_aw, response = self.wr.store(ready, store.runs)
-            store.release = last_aw + 1
+            fill = self.fill_time[store.fill_unit]
+            rows = [(fill if unit is None else min(self.row_time[unit], fill), runs)
+                    for runs, unit in store.rows]
+            if not rows:
+                rows = [(fill, [])]
+            last_read, response = self.wr.store(rows)
+            store.last_read = last_read
             store.response = response
             self.store_cursor += 1
+
+            # Queue the status record once the layer's last store has its response
+            if store is self.layer_stores[store.layer][-1]:
+                self.wr.record(response + lat.status_address)
 
     def _advance_store(self, store):
         if store.response is None:
