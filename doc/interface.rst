@@ -578,7 +578,9 @@ run back to back. The post-processor handles one pixel of 8 channels per
 cycle (two cycles with OUT16), so a pass needs as many cycles as it has valid
 convolution outputs (before pooling). The
 array holds the last step of a pass until the post-processor has taken every
-earlier pass, and a held last step starts in the cycle after the
+earlier pass, and a held last step starts ``held_start`` cycles after the
+acknowledge. The post-processor takes the first pixel of a pass in the
+first cycle its drain is valid, except in the cycle right after an
 acknowledge. DMA traffic is modelled as bursts of up to 16 beats
 with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
 latency, and the ready rate of the memory. A stored layer keeps the write
@@ -641,8 +643,9 @@ read_free        R handshake of a read    ARVALID of a burst that   3      buffe
 row_land         R handshake of the last  first operand read        6      read route, bank write, landed-row
                  beat of input row ``r``  request of a step that                count, operand read register
                                           reads row ``r``
-read_step        last operand read        start of that step in the 4      bank read, operand buffer, term encoder
-                 request of a step        term encoder                     schedule
+read_step        last operand read        first cycle of that step  9      bank read and return (three stages), set
+                 request of a step,       when the term encoder is         register, term encoder stage 1, three
+                 activation or weight     idle                             schedule stages, start register
 read_planes      first operand read       last one of the same step rule   one request per input plane, issued on
                  request of a step                                         every second cycle, so ``2 (p - 1)``
                                                                            for ``p`` planes
@@ -650,6 +653,9 @@ drain            last cycle of a pass     drain valid to the        5      four 
                                           post-processor
 post_ack         last pixel of a pass in  acknowledge to the array  1      acknowledge register
                  the post-processor
+held_start       acknowledge to the array first cycle of a held     2      start decision register (the term
+                                          last step                        encoder decides one cycle ahead), step
+                                                                           counter
 post_fill        acknowledge of a row     output slot full (slot    18     13 control stages, write stage, bank
                  tile's last pass         token set)                       queue, write done, done count, fill
                                                                            pulse, slot token
@@ -663,7 +669,7 @@ cascade_done     CASOUT slot full         layer completion          0      compl
 cascade_lead     CASOUT slot full         consumer's first operand  1 or 2 operand read register, one more cycle
                                           read request                     when the slot fills in the off cycle
                                                                            of the operand fetch
-release_read     releasing step's last    that step's first cycle   4      as ``read_step``, at least
+release_read     releasing step's last    that step's first cycle   9      as ``read_step``, at least
                  operand read request
 release_lead     start of step ``i - 4``, last operand read request rule   next issue cycle (1 or 2, as reads issue
                  or last operand read     of step ``i``                    on every second cycle), then ``2 (p - 1)``
@@ -671,6 +677,17 @@ release_lead     start of step ``i - 4``, last operand read request rule   next 
                  ``i - 1`` if later
 release_address  releasing step's last    first read address of a   7      slot token, read engine, address
                  operand read request     load waiting for the slot        register
+wgt_land         R handshake of the last  first weight read request 7      as ``row_land``, then the next issue
+                 beat of a weight load    of a chunk that waits            cycle
+                                          for the load
+wgt_windows      first weight read        last one of the same      rule   one window of four words on every
+                 request of a chunk       chunk                            second cycle, so ``2 (n - 1)`` for
+                                                                           ``n = ceil(words / 4)`` windows
+wgt_address      last weight read request first read address of a   7      as ``release_address``
+                 of the last chunk that   weight load waiting for
+                 reads a weight slot      the slot
+fence_release    B handshake of the last  ARVALID of a load that    4      store count register, token wait,
+                 store a fence waits for  waits for the fence              burst size, address register
 post_slot        releasing step's last    first pixel of a pass     5      three read stages, release register, slot
                  operand read request     that waits for that              token
                                           output slot
@@ -680,15 +697,18 @@ store_release    last scratchpad read     first pixel of a pass     7      reque
 entry_free       completion of layer      layer ``n`` taken by the  4 or 2 response register and end check (after a B
                  ``n - 2``                sequencer                        handshake only), record queued, entry
                                                                            freed
-status_address   B handshake of a layer's status record AW          10     when no store burst waits for its
-                 last store                                                address
+status_address   B handshake of a layer's status record AWVALID     11     response register, end check, record
+                 last store                                                queue, record register, take, four
+                                                                           record words, buffer count, address
+                                                                           register, when no store burst waits
+                                                                           for its address
 irq_job          B handshake of the       IRQ_STATUS.JOB and        3      response tracker, job done, register
                  status record of the     JOBS_DONE
                  job's last layer
 ================ ======================== ========================= ====== ==========================================
 
 A step that reads a row landed from the bus therefore starts ``row_land +
-read_planes + read_step`` cycles after the row's last beat (10 for a step of
+read_planes + read_step`` cycles after the row's last beat (15 for a step of
 one plane), and the first step of a CASIN consumer starts ``cascade_lead +
 read_planes + read_step`` cycles after its input slot is full. A CASOUT
 layer completes in the cycle its slot is full, so its consumer's TOTAL
@@ -721,8 +741,10 @@ A CASOUT layer needs the next layer's descriptor for its check. Its fetch
 reads that descriptor ``desc_pair`` after its own last beat, and
 ``desc_check`` counts from the last beat of the descriptor read ahead. A
 layer whose descriptor was read ahead is checked in the cycle after the
-layer ahead of it is taken and can be taken 9 cycles later, unless it is
-CASOUT itself. In that case its own read ahead is issued ``desc_ahead``
+layer ahead of it is taken and can itself be taken 10 cycles after that
+hand-over, because its check runs as in ``desc_check`` from the fetch state
+on and the fetch state follows the hand-over by one cycle. This holds unless
+it is CASOUT itself. In that case its own read ahead is issued ``desc_ahead``
 after the layer ahead of it is taken, and its check waits for that
 descriptor as above.
 
@@ -771,6 +793,33 @@ Loads, slots and status records
   ``i - 4`` when operands are ready. A load that waits for that slot
   presents its first read address ``release_address`` cycles after that
   read request.
+* Weights are read by chunk, once for all the steps that use the chunk (two
+  for a chunk of a two-row pass). A chunk holds ``w`` words (16, 32 with
+  WGT16, or 1 and 2 for depthwise) and, on the first chunk of a pass, the
+  8 parameter words as well. The weight reader issues one window of four
+  words on every second cycle, in the same cycles as the activation reads,
+  and the weight buffer holds two chunks. Chunk ``c`` is read from the next
+  issue cycle after the later of these events, and its first read request
+  follows that cycle by 1 or 2 cycles:
+
+  - the last window of chunk ``c - 1`` is issued,
+  - chunk ``c - 2`` leaves the weight buffer, which happens when the last
+    step that uses it leaves the operand buffer,
+  - its weight slot is full (``wgt_land`` after the load's last beat).
+
+  Its last window request follows its first by ``wgt_windows``. A step leaves
+  the operand buffer 3 cycles after the later of its last activation read
+  request and the last window request of its chunk, and ``read_step``
+  counts from that later request. This is the rule behind the wait of
+  step ``i`` for the weights of step ``i - 2``.
+* A weight slot is released by the last window of the last chunk that reads
+  it, not by the last step that uses its weights. The second step of a
+  two-row chunk does not read the slot, and chunks are read up to two
+  chunks ahead of the steps that use them. A weight load that waits for
+  the slot presents its first read address ``wgt_address`` cycles after
+  that window request.
+* A load behind a fence presents its first read address ``fence_release``
+  cycles after the B handshake of the last store it waits for.
 * A layer no longer waits for the status write of the layer two before it.
   It is taken ``entry_free`` cycles after that layer completes, 4 after
   the B handshake of its last store and 2 after a CASOUT slot is full (the
@@ -785,8 +834,9 @@ Loads, slots and status records
   free before any later pass reaches the post-processor, and in practice
   only a store holds the post-processor.
 * A status record is addressed ``status_address`` cycles after the B
-  handshake of its layer's last store, when no store burst is waiting for
-  its address. It is written as one 4-beat burst
+  handshake of its layer's last store (AWVALID is raised in that cycle and
+  taken at once by a ready memory), when no store burst is waiting for its
+  address. It is written as one 4-beat burst
   and its response arrives one memory latency after its address.
 * IRQ_STATUS.JOB and JOBS_DONE change ``irq_job`` cycles after the B
   handshake of the status record of the job's last layer.
@@ -818,15 +868,26 @@ involved.
 ============================================== ======
 From                                           Cycles
 ============================================== ======
+Acknowledge of a pair-ending pass to the       18
+slot's completed-row count (as ``post_fill``,
+and one more for each ``post_bank`` conflict)
 Bank write of the last word of a pair-ending   3
 pass to the slot's completed-row count
 Completed-row count, or the fill for the last  2
 row, to the store's read request for that row
 (store waiting at the row's first burst)
+Last scratchpad read request of a store burst  5
+to its AWVALID (bank read and return, buffer
+count, address register)
 ============================================== ======
 
 A row therefore reaches the store 5 cycles after its last word is written,
-instead of after the post-processor's last pass of the row tile. These
-latencies replace ``store_lead`` of the verification guide, which counts from
-the fill of the whole slot. An error drain, an abort and a reset clear the
-counts together with the slot tokens.
+instead of after the post-processor's last pass of the row tile. The store
+requests one word in every cycle unless the write buffer, the burst queue
+or a bank holds it, and a burst ends at 16 beats, at a row end or at a
+4 KiB boundary. A burst of ``b`` words that starts at read request ``t``
+is therefore addressed at ``t + b - 1 + 5``. The row count and the fill
+leave the post-processor together, so a row that completes with the
+tile's last pass is read ``post_fill + store_lead`` cycles after that
+pass's acknowledge. An error drain, an abort and a reset clear the counts
+together with the slot tokens.
