@@ -702,6 +702,8 @@ status_address   B handshake of a layer's status record AWVALID     11     respo
                                                                            record words, buffer count, address
                                                                            register, when no store burst waits
                                                                            for its address
+cascade_status   CASOUT slot full         status record AWVALID     9      as ``status_address`` after its first
+                                                                           two stages
 irq_job          B handshake of the       IRQ_STATUS.JOB and        3      response tracker, job done, register
                  status record of the     JOBS_DONE
                  job's last layer
@@ -766,7 +768,10 @@ buffer body and leave up to 3 cycles later. This adds the same delay to
 and ``desc_pair``. In the traces, 99% of the held bursts were addressed
 exactly ``read_free`` after the beat with a memory that asserts its ready
 and valid flags 80% of the time, but only 30% with every flag high, where
-beats arrive back to back and queue more often.
+beats arrive back to back and queue more often. With every flag high, an
+input row whose beats follow those of the previous load without a gap was
+requested by the operand fetch 9 cycles after its last beat in every
+traced case, which is ``row_land`` plus the full 3 cycles of queueing.
 
 Loads, slots and status records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -835,8 +840,9 @@ Loads, slots and status records
   only a store holds the post-processor.
 * A status record is addressed ``status_address`` cycles after the B
   handshake of its layer's last store (AWVALID is raised in that cycle and
-  taken at once by a ready memory), when no store burst is waiting for its
-  address. It is written as one 4-beat burst
+  taken at once by a ready memory), or ``cascade_status`` cycles after the
+  output slot of a CASOUT layer is full, when no store burst is waiting for
+  its address. It is written as one 4-beat burst
   and its response arrives one memory latency after its address.
 * IRQ_STATUS.JOB and JOBS_DONE change ``irq_job`` cycles after the B
   handshake of the status record of the job's last layer.
