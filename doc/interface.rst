@@ -743,10 +743,10 @@ A CASOUT layer needs the next layer's descriptor for its check. Its fetch
 reads that descriptor ``desc_pair`` after its own last beat, and
 ``desc_check`` counts from the last beat of the descriptor read ahead. A
 layer whose descriptor was read ahead is checked in the cycle after the
-layer ahead of it is taken and can itself be taken 10 cycles after that
-hand-over, because its check runs as in ``desc_check`` from the fetch state
-on and the fetch state follows the hand-over by one cycle. This holds unless
-it is CASOUT itself. In that case its own read ahead is issued ``desc_ahead``
+layer ahead of it is taken. It can itself be taken 9 cycles after that
+hand-over (counted from the hand-over cycle), because its fetch state
+follows the hand-over by one cycle and the last 8 cycles of ``desc_check``
+follow the fetch state. This holds unless it is CASOUT itself. In that case its own read ahead is issued ``desc_ahead``
 after the layer ahead of it is taken, and its check waits for that
 descriptor as above.
 
