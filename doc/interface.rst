@@ -833,8 +833,15 @@ Loads, slots and status records
   slot is released. It starts ``post_slot`` cycles after the last operand
   read request of the step that releases the slot, or ``store_release``
   cycles after the last scratchpad read request of the store that
-  releases it. A store without words releases its slot 2 cycles after the
-  last write response of the stores ahead of it. Steps run in order and a
+  releases it. A store without words (a tile whose only row is dropped
+  by pooling) first waits for its slot to be full and then for the write
+  responses of every store ahead of it. It releases the slot 2 cycles after
+  the later of the slot token being set and the last of those B
+  handshakes. Its layer then completes as if a B handshake had come in the
+  cycle of the release, so ``status_address`` and ``entry_free`` count from
+  that cycle. A pass without output pixels takes one cycle in the
+  post-processor, and a fill that it carries sets the slot token 16 cycles
+  after its acknowledge, because no bank write is waited for. Steps run in order and a
   step releases its slot before it starts, so a slot released by a step is
   free before any later pass reaches the post-processor, and in practice
   only a store holds the post-processor.
