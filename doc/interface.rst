@@ -746,9 +746,9 @@ layer whose descriptor was read ahead is checked in the cycle after the
 layer ahead of it is taken. It can itself be taken 9 cycles after that
 hand-over (counted from the hand-over cycle), because its fetch state
 follows the hand-over by one cycle and the last 8 cycles of ``desc_check``
-follow the fetch state. This holds unless it is CASOUT itself. In that case its own read ahead is issued ``desc_ahead``
-after the layer ahead of it is taken, and its check waits for that
-descriptor as above.
+follow the fetch state. This holds unless it is CASOUT itself. In that case
+its own read ahead is issued ``desc_ahead`` after the layer ahead of it is
+taken, and its check waits for that descriptor as above.
 
 When the last layer of a job is taken, the next queued job leaves the queue
 ``job_leave`` later. Its first layer's TOTAL counts from that cycle, which
@@ -841,10 +841,10 @@ Loads, slots and status records
   cycle of the release, so ``status_address`` and ``entry_free`` count from
   that cycle. A pass without output pixels takes one cycle in the
   post-processor, and a fill that it carries sets the slot token 16 cycles
-  after its acknowledge, because no bank write is waited for. Steps run in order and a
-  step releases its slot before it starts, so a slot released by a step is
-  free before any later pass reaches the post-processor, and in practice
-  only a store holds the post-processor.
+  after its acknowledge, because no bank write is waited for. Steps run in
+  order and a step releases its slot before it starts, so a slot released
+  by a step is free before any later pass reaches the post-processor, and
+  in practice only a store holds the post-processor.
 * A status record is addressed ``status_address`` cycles after the B
   handshake of its layer's last store (AWVALID is raised in that cycle and
   taken at once by a ready memory), or ``cascade_status`` cycles after the
@@ -896,10 +896,11 @@ count, address register)
 
 A row therefore reaches the store 5 cycles after its last word is written,
 instead of after the post-processor's last pass of the row tile. The store
-requests one word in every cycle unless the write buffer, the burst queue
-or a bank holds it, and a burst ends at 16 beats, at a row end or at a
-4 KiB boundary. A burst of ``b`` words that starts at read request ``t``
-is therefore addressed at ``t + b - 1 + 5``. The row count and the fill
+requests one word in every cycle unless the write buffer, the burst queue,
+a bank or a waiting status record holds it. A burst ends at 16 beats, at a
+4 KiB boundary and at a row end, or at every pixel end when the pixels of a
+row are not contiguous in memory. A burst of ``b`` words whose first read
+request is at cycle ``t`` is therefore addressed at ``t + b + 4``. The row count and the fill
 leave the post-processor together, so a row that completes with the
 tile's last pass is read ``post_fill + store_lead`` cycles after that
 pass's acknowledge. An error drain, an abort and a reset clear the counts
