@@ -299,8 +299,10 @@ Test cases
 ----------
 
 A case directory holds ``case.txt`` (the script), ``mem.hex`` (the initial
-SoC memory in ``$readmemh`` format with 8-byte word addresses) and
-``expect.json``. Numbers in the script are hex unless the command takes
+SoC memory in ``$readmemh`` format with 8-byte word addresses),
+``expect.json`` and ``jobs.txt``, which lists the jobs that complete in the
+order they complete, each with CODE, STEPS, STEPPING and PAIRS of its status
+records. Numbers in the script are hex unless the command takes
 cycles, a percentage or a seed.
 
 ============================ ================================================
@@ -313,6 +315,8 @@ Command                      Action
 ``push <desc> <count>``      write JOB_ADDR, then JOB_PUSH
 ``wait_irq <cycles>``        wait for ``irq`` high, fail at the watchdog
 ``wait_idle <cycles>``       poll STATUS until BUSY and DRAIN are 0
+``wait_read <a> <n>``        wait for the last beat of the next read burst
+                             at address a, then n cycles
 ``cycles <n>``               wait n cycles
 ``rd_err``, ``wr_err``       give SLVERR to reads or writes in ``[lo, hi)``
 ``clear_err``                remove every error range
@@ -376,6 +380,22 @@ rules of its memory and host models and the bound checkers.
   never writes its status record. On a copy of the monitor, a word charged
   twice fails ``conv3x3_s1_pad1_int8`` and a word left uncharged fails
   ``chain3_fence``.
+* Every job's status records are in memory when JOBS_DONE counts the job.
+  The job checker (``wf_tb_job_chk.sv``) watches every APB read of
+  JOBS_DONE, and the APB host reads JOBS_DONE in the background whenever
+  the script has no access queued, so an advance is seen within 2 cycles.
+  A script access can wait one cycle behind such a read, and the reads
+  stop around a reset. For each job counted, the checker takes the next job
+  of ``jobs.txt`` and reads the job's records from the memory model. Each
+  of the 32 bytes must have an OKAY response from before the read, to a
+  write made after the record was last checked, and CODE, STEPS, STEPPING
+  and PAIRS must equal the model's, with TOTAL above 0. A count beyond the
+  model's jobs fails, and so does a run that ends with jobs unchecked.
+  IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, so the
+  check also covers the moment of the job interrupt. On copies of the
+  testbench, a memory that applied the record data 30 cycles after its
+  OKAY response and a second master that overwrote a record both failed
+  ``conv3x3_s1_pad1_int8``.
 * The power checks of ``wf_pwr_chk.sv`` described below.
 
 Case list
@@ -416,6 +436,9 @@ axi_err_random_r2            read and write errors on a descriptor, weights
                              and random tiles, then a fresh job
 push_refused                 full queue, zero count, push during a drain and
                              before ERROR is cleared
+push_at_start                a push timed from a descriptor's last beat into
+                             the cycle in which a queued job starts, swept
+                             over 24 delays
 reset_mid_layer              reset in a layer, an APB read in the first
                              cycle after it, then a fresh job
 apb_after_reset              APB read in the first cycle after reset,

@@ -13,7 +13,8 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from wf_case import (CTRL_RUN, REG_CTRL, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
-                     REG_IRQ_STATUS, REG_JOBS_DONE, REG_STATUS, Case, read_map)
+                     REG_IRQ_STATUS, REG_JOB_ADDR, REG_JOB_PUSH, REG_JOBS_DONE, REG_STATUS,
+                     Case, read_map)
 from wf_cycles import JobModel  # noqa: E402
 from wf_layer import (OP_CONV, OP_DWCONV, OP_FC, SLOT_WORDS, Layer, layer_acc,  # noqa: E402
                       run_layer)
@@ -772,6 +773,40 @@ def push_refused():
     c.push(retry)
     c.wait_irq(0x1)
     c.finish_script(jobs_done=5)
+    return c
+
+
+@case("push_at_start")
+def push_at_start():
+    c = Case("push_at_start", 146)
+
+    # Each round runs job A, queues job B and pushes job C near the cycle in which B starts
+    delays = range(24)
+    rounds = []
+    for phase, delay in enumerate(delays):
+        jobs = []
+        for index in range(3):
+            layer = make_layer(c, 4, 4, 8, 8, k=1, pad=0, relu=True)
+            layer.in_a, layer.out_a = index & 1, 2 + (index & 1)
+            job = c.add_job([layer], phase=phase, push_time=6 * index)
+            jobs.append(job)
+        rounds.append((jobs, delay))
+    c.finish()
+
+    # B leaves the queue a fixed time after the last beat of A's descriptor, so the push of
+    # C is timed from that beat and swept over the delays
+    c.standard_start(axi_seed=c.seed)
+    for (first, second, third), delay in rounds:
+        c.line(f"# push C {delay} cycles after the last beat of the descriptor of A")
+        c.push(first)
+        c.push(second)
+        c.line(f"apb_wr {REG_JOB_ADDR:03x} {third['desc_addr']:x}")
+        c.line(f"wait_read {first['desc_addr']:x} {delay}")
+        c.line(f"apb_wr {REG_JOB_PUSH:03x} 1")
+        c.line("wait_idle 20000")
+        c.line(f"apb_rd {REG_IRQ_STATUS:03x} 1 f")
+        c.line(f"apb_wr {REG_IRQ_STATUS:03x} f")
+    c.finish_script()
     return c
 
 

@@ -378,7 +378,7 @@ def test_committed_cases():
                 continue
             fresh = function().write(work)
             stored = os.path.join(committed, name)
-            files = ("case.txt", "mem.hex", "expect.json")
+            files = ("case.txt", "mem.hex", "expect.json", "jobs.txt")
             same = os.path.isdir(stored) and all(
                 filecmp.cmp(os.path.join(fresh, f), os.path.join(stored, f), shallow=False)
                 for f in files if os.path.exists(os.path.join(stored, f)))

@@ -16,6 +16,8 @@ REG_CTRL = 0x008
 REG_STATUS = 0x00C
 REG_IRQ_STATUS = 0x010
 REG_IRQ_ENABLE = 0x014
+REG_JOB_ADDR = 0x018
+REG_JOB_PUSH = 0x01C
 REG_ERR_INFO = 0x020
 REG_JOBS_DONE = 0x024
 CTRL_RUN = 0x101
@@ -83,6 +85,7 @@ class Case:
         self.notes = []
         self.jobs_done = 0
         self.next_job = 0
+        self.completed = []
 
     # Memory
 
@@ -193,6 +196,7 @@ class Case:
             previous_output = outputs
         if all(code == CODE_OK for code in job["codes"]) and len(job["codes"]) == len(layers):
             self.jobs_done += 1
+            self.completed.append(job)
 
     # Cycle prediction and records
 
@@ -237,6 +241,7 @@ class Case:
                     "lane_utilization": round(utilization, 4),
                 }
                 self.layer_records.append(record)
+                job.setdefault("records", []).append(record)
         return self
 
     # Output files
@@ -270,7 +275,23 @@ class Case:
         }
         with open(os.path.join(path, "expect.json"), "w") as handle:
             json.dump(expect, handle, indent=1)
+        with open(os.path.join(path, "jobs.txt"), "w") as handle:
+            handle.write(self.jobs_text())
         return path
+
+    def jobs_text(self):
+        """Return the completed jobs in order, each with the exact fields of its records.
+
+        The testbench compares the records in memory with these whenever JOBS_DONE
+        advances. Every field is hex.
+        """
+        lines = [f"# {self.name}: job descriptor and layers, then CODE STEPS STEPPING PAIRS"]
+        for job in self.completed:
+            lines.append(f"job {job['desc_addr']:x} {len(job['layers']):x}")
+            for record in job["records"]:
+                lines.append(f"layer {record['code']:x} {record['steps']:x} "
+                             f"{record['stepping']:x} {record['pairs']:x}")
+        return "\n".join(lines) + "\n"
 
     # Script helpers
 

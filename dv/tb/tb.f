@@ -5,5 +5,6 @@ dv/tb/wf_tb_axi_mem.sv
 dv/tb/wf_tb_apb_host.sv
 dv/tb/wf_tb_radar.sv
 dv/tb/wf_tb_wr_mon.sv
+dv/tb/wf_tb_job_chk.sv
 dv/tb/wf_tb_script.sv
 dv/tb/tb_top.sv

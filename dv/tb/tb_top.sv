@@ -252,6 +252,19 @@ module tb_top;
       .irq    (irq)
   );
 
+  wf_tb_job_chk u_jobs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
   wf_tb_script u_script (
       .clk  (clk),
       .cycle(cycle),

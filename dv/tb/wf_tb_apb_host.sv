@@ -17,6 +17,7 @@ module wf_tb_apb_host (
 );
 
   localparam int StallLimit = 2000;
+  localparam int PollTag = -1;
 
   typedef struct {
     int          tag;
@@ -36,6 +37,12 @@ module wf_tb_apb_host (
   request_t pending[$];
   result_t results[int];
   int next_tag = 0;
+
+  // Background reads of one register whenever no access is queued
+  bit poll = 0;
+  logic [11:0] poll_addr = 12'h0;
+  longint polls = 0;
+
   int error_count = 0;
   string first_error = "";
   longint first_cycle = 0;
@@ -66,7 +73,8 @@ module wf_tb_apb_host (
       Idle, Access: begin
         if (phase == Access) begin
           if (pready) begin
-            results[current.tag] = '{prdata, pslverr, waits, cycle};
+            if (current.tag == PollTag) polls++;
+            else results[current.tag] = '{prdata, pslverr, waits, cycle};
             psel <= 0;
             penable <= 0;
             phase = Idle;
@@ -81,6 +89,8 @@ module wf_tb_apb_host (
             end
           end
         end
+        if (phase == Idle && pending.size() == 0 && poll)
+          pending.push_back('{PollTag, 1'b0, poll_addr, 32'h0, 4'h0});
         if (phase == Idle && pending.size() != 0) begin
           current = pending.pop_front();
           psel <= 1;
@@ -101,6 +111,10 @@ module wf_tb_apb_host (
       default: phase = Idle;
     endcase
   end
+
+  function automatic bit idle();
+    return phase == Idle && pending.size() == 0;
+  endfunction
 
   // Queue an access; the setup phase starts at the next clock edge
   function automatic int post(input logic write, input logic [11:0] addr, input logic [31:0] data,

@@ -74,6 +74,7 @@ module wf_tb_axi_mem (
   // Storage and settings
   logic [63:0] mem[logic [28:0]];
   bit block_written[logic [28:0]];
+  longint answered[logic [28:0]];
   int latency = 40;
   int ready_pct = 80;
   logic [31:0] rng = 32'h1234_5678;
@@ -241,6 +242,11 @@ module wf_tb_axi_mem (
     return peek(addr[31:3]);
   endfunction
 
+  // Give the cycle of the OKAY response to the last write of a word, or -1 while it has none
+  function automatic longint answered_at(input logic [28:0] word);
+    return answered.exists(word) ? answered[word] : -1;
+  endfunction
+
   // Check one address request against the master rules
   function automatic void check_request(
       input string channel, input logic [3:0] id, input logic [31:0] addr, input logic [7:0] len,
@@ -381,6 +387,7 @@ module wf_tb_axi_mem (
                 $sformatf(
                 "WLAST %0d on beat %0d of burst at %08h len %0d", beat.last, i, head.addr, head.len
                 ));
+          answered.delete(beat_addr[31:3]);
           if (!hits(wr_err, beat_addr)) begin
             mem[beat_addr[31:3]] = beat.data;
             block_written[beat_addr[31:3]] = 1;
@@ -391,8 +398,11 @@ module wf_tb_axi_mem (
         b_resp_q.push_back(resp);
       end
 
-      // Retire and present write responses
+      // Retire and present write responses, and note when each word got an OKAY
       if (bvalid && bready) begin
+        if (b_resp_q[0] == RespOkay) begin
+          for (int i = 0; i <= int'(b_q[0].len); i++) answered[b_q[0].addr[31:3] + 29'(i)] = cycle;
+        end
         void'(b_q.pop_front());
         void'(b_resp_q.pop_front());
         writes_open--;

@@ -14,6 +14,7 @@ module wf_tb_script (
   localparam int StartResetCycles = 5;
   localparam int AtResetCycles = 4;
   localparam int IdlePollCycles = 16;
+  localparam int ReadWaitLimit = 200_000;
 
   string case_dir = ".";
   string out_dir = ".";
@@ -108,7 +109,9 @@ module wf_tb_script (
     longint earliest_cycle;
     if (finished) return;
     finished = 1;
-    model_errors = tb_top.u_mem.error_count + tb_top.u_apb.error_count + tb_top.u_mon.error_count;
+    if (!tb_top.u_jobs.all_seen()) tb_top.u_jobs.report(tb_top.u_jobs.summary());
+    model_errors = tb_top.u_mem.error_count + tb_top.u_apb.error_count + tb_top.u_mon.error_count +
+        tb_top.u_jobs.error_count;
     checker_errors = tb_top.u_dut.u_top_chk.error_count;
     if (reason != "") error(reason);
     earliest = first_failure;
@@ -118,6 +121,8 @@ module wf_tb_script (
     consider(tb_top.u_mem.first_error, tb_top.u_mem.first_cycle, earliest, earliest_cycle);
     consider(tb_top.u_apb.first_error, tb_top.u_apb.first_cycle, earliest, earliest_cycle);
     consider(tb_top.u_mon.first_error, tb_top.u_mon.first_cycle, earliest, earliest_cycle);
+    consider(tb_top.u_jobs.first_error, tb_top.u_jobs.first_cycle, earliest, earliest_cycle);
+    note({"job check: ", tb_top.u_jobs.summary()});
     note($sformatf(
          "write bursts %0d, write beats %0d, read bursts %0d",
          tb_top.u_mon.write_bursts,
@@ -139,8 +144,20 @@ module wf_tb_script (
     $finish;
   endfunction
 
+  // Stop the background register reads before a reset, so that no read is held across it
+  task automatic pause_polls();
+    tb_top.u_apb.poll = 0;
+    while (!tb_top.u_apb.idle()) @(posedge clk);
+  endtask
+
+  function automatic void resume_polls();
+    tb_top.u_apb.poll_addr = REG_JOBS_DONE;
+    tb_top.u_apb.poll = 1;
+  endfunction
+
   // Assert reset at a random point of the clock period
   task automatic assert_reset(input int hold_cycles);
+    pause_polls();
     @(posedge clk);
     #((1 + rand32() % (ClockPs - 1)) * 1ps);
     rst_n = 0;
@@ -153,6 +170,7 @@ module wf_tb_script (
     #((1 + rand32() % (ClockPs - 1)) * 1ps);
     rst_n = 1;
     note("reset released");
+    resume_polls();
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
@@ -210,6 +228,7 @@ module wf_tb_script (
     else
       note($sformatf(
            "APB read %03h at reset release = %08h after %0d wait states", addr, data, wait_states));
+    resume_polls();
   endtask
 
   task automatic wait_irq(input int limit);
@@ -240,12 +259,28 @@ module wf_tb_script (
     note($sformatf("idle after %0d cycles, STATUS %08h", cycle - start, status));
   endtask
 
+  // Wait for the last beat of the next read burst at an address, then a number of cycles
+  task automatic wait_read(input logic [31:0] addr, input int delay);
+    longint seen = tb_top.u_mon.read_ends(addr);
+    int waited = 0;
+    while (tb_top.u_mon.read_ends(addr) == seen) begin
+      if (waited == ReadWaitLimit) begin
+        error($sformatf("wait_read %08h expired after %0d cycles", addr, waited));
+        return;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    repeat (delay) @(posedge clk);
+    note($sformatf("read at %08h ended %0d cycles ago", addr, delay));
+  endtask
+
   // Give the argument count of a command, or -1 for an unknown one
   function automatic int arguments(input string command);
     case (command)
       "clear_err", "end": return 0;
       "mem", "wait_irq", "wait_idle", "cycles", "reset", "apb_rd_err", "dump": return 1;
-      "apb_wr", "apb_wr_err", "push", "rd_err", "wr_err": return 2;
+      "apb_wr", "apb_wr_err", "push", "rd_err", "wr_err", "wait_read": return 2;
       "axi", "apb_rd", "apb_at_reset": return 3;
       "radar": return 4;
       default: return -1;
@@ -296,6 +331,7 @@ module wf_tb_script (
       end
       "wait_irq": wait_irq(dec(words[1]));
       "wait_idle": wait_idle(dec(words[1]));
+      "wait_read": wait_read(hex(words[1]), dec(words[2]));
       "cycles": repeat (dec(words[1])) @(posedge clk);
       "rd_err": tb_top.u_mem.add_rd_err(hex(words[1]), hex(words[2]));
       "wr_err": tb_top.u_mem.add_wr_err(hex(words[1]), hex(words[2]));
@@ -333,6 +369,8 @@ module wf_tb_script (
     tb_top.u_radar.log_fd = log_fd;
     tb_top.u_mem.configure(40, 80, seed);
     note($sformatf("case %s, seed %0d", case_dir, seed));
+    note($sformatf("job check: %0d completed jobs expected",
+                   tb_top.u_jobs.load({case_dir, "/jobs.txt"})));
 
     fd = $fopen({case_dir, "/case.txt"}, "r");
     if (fd == 0) finish_run({"cannot open ", case_dir, "/case.txt"});

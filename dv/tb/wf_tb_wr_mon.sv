@@ -106,6 +106,7 @@ module wf_tb_wr_mon (
   longint layers_fetched = 0;
   longint layers_closed = 0;
   logic [3:0] open_slots = 0;
+  longint read_ended[logic [31:0]];
 
   function automatic void report(input string text);
     error_count++;
@@ -160,6 +161,11 @@ module wf_tb_wr_mon (
     reads_fd = 0;
     irq_fd = 0;
     power_fd = 0;
+  endfunction
+
+  // Count the read bursts at an address whose last beat has arrived
+  function automatic longint read_ends(input logic [31:0] addr);
+    return read_ended.exists(addr) ? read_ended[addr] : 0;
   endfunction
 
   // Forget every layer, as after a reset or a cleared error or abort
@@ -341,6 +347,7 @@ module wf_tb_wr_mon (
           if (rresp != 2'b00) desc_ok = 0;
         end
         if (rlast) begin
+          read_ended[rd_q[0].addr] = read_ends(rd_q[0].addr) + 1;
           if (rd_q[0].descriptor && desc_ok && desc_beats.size() == DescriptorWords)
             open_layer(rd_q[0].addr, desc_beats);
           desc_beats.delete();
