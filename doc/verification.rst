@@ -392,10 +392,13 @@ rules of its memory and host models and the bound checkers.
   and PAIRS must equal the model's, with TOTAL above 0. A count beyond the
   model's jobs fails, and so does a run that ends with jobs unchecked.
   IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, so the
-  check also covers the moment of the job interrupt. On copies of the
-  testbench, a memory that applied the record data 30 cycles after its
-  OKAY response and a second master that overwrote a record both failed
-  ``conv3x3_s1_pad1_int8``.
+  check also covers the moment of the job interrupt. A copy of the memory
+  model that applied the record data 30 cycles after its OKAY response
+  failed ``conv3x3_s1_pad1_int8`` and ``gesture_stream``, and so did a copy
+  of ``conv3x3_s1_pad1_int8`` whose script let the radar port overwrite
+  STEPPING. A copy that held every record's response for 200 cycles passed
+  both cases, because the block counts the job only after the response. No
+  fault has yet made the check report a record without its OKAY response.
 * The power checks of ``wf_pwr_chk.sv`` described below.
 
 Case list

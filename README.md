@@ -165,11 +165,9 @@ found by a probe or by reading the design.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
-- No top-level case reads each status record from the memory model at the
-  moment its job-done interrupt rises. The rule that a job completes only
-  after the OKAY responses of all its records is checked in the
-  command-processor unit testbench and by the bound assertion
-  `a_job_done_status`.
+- The top-level testbench reads JOBS_DONE through APB every second cycle
+  and checks the status records of each job it counts. A record that gets
+  its OKAY response one cycle after the count advances can therefore pass.
 - A status record already on the write channel when an earlier layer's
   error arrives is still written. Its job does not complete.
 - A fully connected layer whose OUT_W field is not 1 never counts completed
