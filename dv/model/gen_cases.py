@@ -780,8 +780,9 @@ def push_refused():
 def push_at_start():
     c = Case("push_at_start", 146)
 
-    # Each round runs job A, queues job B and pushes job C near the cycle in which B starts
-    delays = range(24)
+    # Each round runs job A, queues job B and pushes job C near the cycle in which B starts.
+    # The sweep runs twice because the memory's random ready moves the start by a cycle.
+    delays = list(range(24)) * 2
     rounds = []
     for phase, delay in enumerate(delays):
         jobs = []

@@ -119,19 +119,11 @@ module wf_tb_job_chk (
       // Compare the exact fields with the model
       if (words[0][31:0] != want.code || words[0][63:32] == 0 || words[1][31:0] != want.stepping ||
           words[2][63:32] != want.steps || words[3] != want.pairs) begin
-        report($sformatf(
-               "%s: CODE %0h TOTAL %0d STEPPING %0d STEPS %0d PAIRS %0d, expected CODE %0h STEPPING %0d STEPS %0d PAIRS %0d",
-               where,
-               words[0][31:0],
-               words[0][63:32],
-               words[1][31:0],
-               words[2][63:32],
-               words[3],
-               want.code,
-               want.stepping,
-               want.steps,
-               want.pairs
-               ));
+        report({$sformatf("%s: CODE %0h TOTAL %0d STEPPING %0d STEPS %0d PAIRS %0d", where,
+                          words[0][31:0], words[0][63:32], words[1][31:0], words[2][63:32],
+                          words[3]),
+                $sformatf(", expected CODE %0h STEPPING %0d STEPS %0d PAIRS %0d", want.code,
+                          want.stepping, want.steps, want.pairs)});
         bad++;
       end
     end

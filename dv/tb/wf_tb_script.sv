@@ -26,6 +26,7 @@ module wf_tb_script (
   longint first_cycle = 0;
   bit finished = 0;
   bit pwr_off = 0;
+  bit polls_held = 0;
   logic [31:0] rng;
 
   string lines[$];
@@ -259,10 +260,14 @@ module wf_tb_script (
     note($sformatf("idle after %0d cycles, STATUS %08h", cycle - start, status));
   endtask
 
-  // Wait for the last beat of the next read burst at an address, then a number of cycles
+  // Wait for the last beat of the next read burst at an address, then a number of cycles.
+  // The background reads stay off until the next command has run, so that its access
+  // starts at the next edge instead of behind a read.
   task automatic wait_read(input logic [31:0] addr, input int delay);
     longint seen = tb_top.u_mon.read_ends(addr);
     int waited = 0;
+    pause_polls();
+    polls_held = 1;
     while (tb_top.u_mon.read_ends(addr) == seen) begin
       if (waited == ReadWaitLimit) begin
         error($sformatf("wait_read %08h expired after %0d cycles", addr, waited));
@@ -349,6 +354,12 @@ module wf_tb_script (
       end
       default: ;
     endcase
+
+    // Restart the background reads after the command that follows a wait_read
+    if (polls_held && command != "wait_read" && rst_n) begin
+      polls_held = 0;
+      resume_polls();
+    end
   endtask
 
   // Read the case, run it and report
