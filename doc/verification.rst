@@ -384,8 +384,9 @@ rules of its memory and host models and the bound checkers.
   The job checker (``wf_tb_job_chk.sv``) watches every APB read of
   JOBS_DONE, and the APB host reads JOBS_DONE in the background whenever
   the script has no access queued, so an advance is seen within 2 cycles.
-  A script access can wait one cycle behind such a read, and the reads
-  stop around a reset. For each job counted, the checker takes the next job
+  A script access can wait one cycle behind such a read. The reads stop
+  around a reset, and from a ``wait_read`` until the command after it has
+  run, so that command's access starts at the next edge. For each job counted, the checker takes the next job
   of ``jobs.txt`` and reads the job's records from the memory model. Each
   of the 32 bytes must have an OKAY response from before the read, to a
   write made after the record was last checked, and CODE, STEPS, STEPPING
@@ -441,7 +442,7 @@ push_refused                 full queue, zero count, push during a drain and
                              before ERROR is cleared
 push_at_start                a push timed from a descriptor's last beat into
                              the cycle in which a queued job starts, swept
-                             over 24 delays
+                             twice over 24 delays
 reset_mid_layer              reset in a layer, an APB read in the first
                              cycle after it, then a fresh job
 apb_after_reset              APB read in the first cycle after reset,
@@ -988,9 +989,13 @@ The two missed line points are in ``wf_opf_walk.v``, and the least covered
 file for branches is ``wf_sram_model.v`` (91%). The table per file is in
 ``$BUILD/coverage/report/coverage.txt``.
 
-40 of the 41 cover points were hit. The missed one, with its reason in
-``dv/coverage/cover_reasons.txt``, is a push in the cycle of a job start,
-which needs a case that times a push to a job start. Note that Verilator
+40 of the 41 cover points were hit in that run. The CI list now also runs
+``push_at_start``, and a run of the CI list alone on the top-level coverage
+build hit all 41 points, ``c_push_at_start`` twice (both in
+``push_at_start``), ``c_output_slot_hold`` 55 times and ``c_single_buffer``
+5 times, so ``dv/coverage/cover_reasons.txt`` lists no point. Without the
+unit testbenches that run gave 99.6% of lines and 97.6% of branches. The
+whole ``make coverage`` has not been run again since. Note that Verilator
 folds the instances of a ``cover property`` inside a generate loop into one
 point, so the points of each loop (operation and precision, kernel sizes,
 paddings, error codes, column blocks) count as hit when any one of their

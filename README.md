@@ -112,10 +112,10 @@ regression list without its 200 random seeds.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points; 41 of 41 on a later run of the top-level CI list alone | `make coverage` |
 | Mutants | 30 live rows: 24 killed, 2 proved equivalent, 1 waived, 3 open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
-| Random jobs | 200 seeds bit-exact (regression list, measured before the last merges), 6 in CI | `make test-top` |
+| Random jobs | 200 of 200 seeds pass with the status records checked at every job count (regression list), 6 in CI | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
@@ -157,11 +157,10 @@ found by a probe or by reading the design.
   and 37, all reset values. Row 31 needs a `tb_cmd` check after a store
   has left the fence table; rows 36 and 37 look unobservable but are not
   proved.
-- One cover point is missed: a job push in the exact cycle in which a
-  queued job starts, because the scripts place their pushes by time. It has
-  a written reason but no case. Verilator folds the cover points of a
-  generate loop into one point, so combinations of operation and precision,
-  kernel sizes, paddings and error codes are not measured apart.
+- Verilator folds the cover points of a generate loop into one point, so
+  combinations of operation and precision, kernel sizes, paddings and error
+  codes are not measured apart. The whole `make coverage` has not been run
+  since `push_at_start` joined the CI list.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
