@@ -631,7 +631,8 @@ Bit-exact output   all    ``check_case.py`` passes on the case, or fails only
                           on a TOTAL tolerance
 Layer cycles       3%     TOTAL of each status record against the model's
                           TOTAL, except in cases without a tolerance
-                          (``radar_concurrent``), which are reported only
+                          (``radar_concurrent``, ``push_at_start``), which
+                          are reported only
 DMA stalls         5%     DMA_WAIT over TOTAL on conv layers, without dw
                           and fc layers
 PE toggles         60%    register toggles on ``toggle_zero50`` over those on

@@ -780,6 +780,9 @@ def push_refused():
 def push_at_start():
     c = Case("push_at_start", 146)
 
+    # The pushes follow the sweep rather than the cycle model, so TOTAL is reported only
+    c.total_tolerance = None
+
     # Each round runs job A, queues job B and pushes job C near the cycle in which B starts.
     # The sweep runs twice because the memory's random ready moves the start by a cycle.
     delays = list(range(24)) * 2
