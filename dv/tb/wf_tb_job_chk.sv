@@ -108,7 +108,8 @@ module wf_tb_job_chk (
         longint okay;
         okay = tb_top.u_mem.answered_at(base + 29'(k));
         words[k] = tb_top.u_mem.peek(base + 29'(k));
-        if (okay < 0 || (used.exists(base + 29'(k)) && okay <= used[base + 29'(k)])) begin
+        if (okay < 0 || okay >= cycle ||
+            (used.exists(base + 29'(k)) && okay <= used[base + 29'(k)])) begin
           report($sformatf("%s: status word %08h has no OKAY response yet", where,
                            32'(base + 29'(k)) << 3));
           bad++;
