@@ -382,8 +382,10 @@ Test cases
 ----------
 
 A case directory holds ``case.txt`` (the script), ``mem.hex`` (the initial
-SoC memory in ``$readmemh`` format with 8-byte word addresses) and
-``expect.json``. Numbers in the script are hex unless the command takes
+SoC memory in ``$readmemh`` format with 8-byte word addresses),
+``expect.json`` and ``jobs.txt``, which lists the jobs that complete in the
+order they complete, each with CODE, STEPS, STEPPING and PAIRS of its status
+records. Numbers in the script are hex unless the command takes
 cycles, a percentage or a seed.
 
 ============================ ================================================
@@ -396,6 +398,8 @@ Command                      Action
 ``push <desc> <count>``      write JOB_ADDR, then JOB_PUSH
 ``wait_irq <cycles>``        wait for ``irq`` high, fail at the watchdog
 ``wait_idle <cycles>``       poll STATUS until BUSY and DRAIN are 0
+``wait_read <a> <n>``        wait for the last beat of the next read burst
+                             at address a, then n cycles
 ``cycles <n>``               wait n cycles
 ``rd_err``, ``wr_err``       give SLVERR to reads or writes in ``[lo, hi)``
 ``clear_err``                remove every error range
@@ -462,6 +466,26 @@ rules of its memory and host models and the bound checkers.
   never writes its status record. On a copy of the monitor, a word charged
   twice fails ``conv3x3_s1_pad1_int8`` and a word left uncharged fails
   ``chain3_fence``.
+* Every job's status records are in memory when JOBS_DONE counts the job.
+  The job checker (``wf_tb_job_chk.sv``) watches every APB read of
+  JOBS_DONE, and the APB host reads JOBS_DONE in the background whenever
+  the script has no access queued, so an advance is seen within 2 cycles.
+  A script access can wait one cycle behind such a read. The reads stop
+  around a reset, and from a ``wait_read`` until the command after it has
+  run, so that command's access starts at the next edge. For each job counted, the checker takes the next job
+  of ``jobs.txt`` and reads the job's records from the memory model. Each
+  of the 32 bytes must have an OKAY response from before the read, to a
+  write made after the record was last checked, and CODE, STEPS, STEPPING
+  and PAIRS must equal the model's, with TOTAL above 0. A count beyond the
+  model's jobs fails, and so does a run that ends with jobs unchecked.
+  IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, so the
+  check also covers the moment of the job interrupt. A copy of the memory
+  model that applied the record data 30 cycles after its OKAY response
+  failed ``conv3x3_s1_pad1_int8`` and ``gesture_stream``, and so did a copy
+  of ``conv3x3_s1_pad1_int8`` whose script let the radar port overwrite
+  STEPPING. A copy that held every record's response for 200 cycles passed
+  both cases, because the block counts the job only after the response. No
+  fault has yet made the check report a record without its OKAY response.
 * The power checks of ``wf_pwr_chk.sv`` described below.
 
 Case list
@@ -502,6 +526,9 @@ axi_err_random_r2            read and write errors on a descriptor, weights
                              and random tiles, then a fresh job
 push_refused                 full queue, zero count, push during a drain and
                              before ERROR is cleared
+push_at_start                a push timed from a descriptor's last beat into
+                             the cycle in which a queued job starts, swept
+                             twice over 24 delays
 reset_mid_layer              reset in a layer, an APB read in the first
                              cycle after it, then a fresh job
 apb_after_reset              APB read in the first cycle after reset,
@@ -690,7 +717,8 @@ Bit-exact output   all    ``check_case.py`` passes on the case, or fails only
                           on a TOTAL tolerance
 Layer cycles       3%     TOTAL of each status record against the model's
                           TOTAL, except in cases without a tolerance
-                          (``radar_concurrent``), which are reported only
+                          (``radar_concurrent``, ``push_at_start``), which
+                          are reported only
 DMA stalls         5%     DMA_WAIT over TOTAL on conv layers, without dw
                           and fc layers
 PE toggles         60%    register toggles on ``toggle_zero50`` over those on
@@ -1048,9 +1076,13 @@ The two missed line points are in ``wf_opf_walk.v``, and the least covered
 file for branches is ``wf_sram_model.v`` (91%). The table per file is in
 ``$BUILD/coverage/report/coverage.txt``.
 
-40 of the 41 cover points were hit. The missed one, with its reason in
-``dv/coverage/cover_reasons.txt``, is a push in the cycle of a job start,
-which needs a case that times a push to a job start. Note that Verilator
+40 of the 41 cover points were hit in that run. The CI list now also runs
+``push_at_start``, and a run of the CI list alone on the top-level coverage
+build hit all 41 points, ``c_push_at_start`` twice (both in
+``push_at_start``), ``c_output_slot_hold`` 55 times and ``c_single_buffer``
+5 times, so ``dv/coverage/cover_reasons.txt`` lists no point. Without the
+unit testbenches that run gave 99.6% of lines and 97.6% of branches. The
+whole ``make coverage`` has not been run again since. Note that Verilator
 folds the instances of a ``cover property`` inside a generate loop into one
 point, so the points of each loop (operation and precision, kernel sizes,
 paddings, error codes, column blocks) count as hit when any one of their

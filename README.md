@@ -113,10 +113,10 @@ seeds, so they count only towards bit-exact output.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points; 41 of 41 on a later run of the top-level CI list alone | `make coverage` |
 | Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
-| Random jobs | 200 seeds bit-exact (regression list, measured before the last merges), 6 in CI | `make test-top` |
+| Random jobs | 200 of 200 seeds pass with the status records checked at every job count (regression list), 6 in CI | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
@@ -159,19 +159,16 @@ found by a probe or by reading the design.
   the exponent histogram of each PE (13,560 cells) dominates. The term
   encoder, operand fetch, post-processor and DMA were reduced (see
   `doc/implementation.rst`); the histogram was not.
-- One cover point is missed: a job push in the exact cycle in which a
-  queued job starts, because the scripts place their pushes by time. It has
-  a written reason but no case. Verilator folds the cover points of a
-  generate loop into one point, so combinations of operation and precision,
-  kernel sizes, paddings and error codes are not measured apart.
+- Verilator folds the cover points of a generate loop into one point, so
+  combinations of operation and precision, kernel sizes, paddings and error
+  codes are not measured apart. The whole `make coverage` has not been run
+  since `push_at_start` joined the CI list.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
-- No top-level case reads each status record from the memory model at the
-  moment its job-done interrupt rises. The rule that a job completes only
-  after the OKAY responses of all its records is checked in the
-  command-processor unit testbench and by the bound assertion
-  `a_job_done_status`.
+- The top-level testbench reads JOBS_DONE through APB every second cycle
+  and checks the status records of each job it counts. A record that gets
+  its OKAY response one cycle after the count advances can therefore pass.
 - A status record already on the write channel when an earlier layer's
   error arrives is still written. Its job does not complete.
 - A fully connected layer whose OUT_W field is not 1 never counts completed
