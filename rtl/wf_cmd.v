@@ -70,6 +70,7 @@ module wf_cmd (
     cmd_clear_dma,
     cmd_clear_opf,
     cmd_clear_tenc,
+    cmd_clear_lane,
     cmd_clear_pe,
     cmd_clear_post,
     cmd_act_slot_use,
@@ -164,6 +165,7 @@ module wf_cmd (
   output reg cmd_clear_dma;
   output reg cmd_clear_opf;
   output reg cmd_clear_tenc;
+  output wire [NPU_LANES-1:0] cmd_clear_lane;
   output reg cmd_clear_pe;
   output reg cmd_clear_post;
   output wire [SPAD_ACT_SLOTS-1:0] cmd_act_slot_use;
@@ -560,6 +562,25 @@ module wf_cmd (
     if (!rst_n) cmd_clear_tenc <= 1'b0;
     else cmd_clear_tenc <= clear_next;
   end
+
+  // Register one more clear per term encoder lane
+  // Every lane hands its clear to 16 serializer instances, which synthesis
+  // keeps as modules of their own, so one shared copy would drive about 650
+  // pins and, through the encoder's ready, the operand fetch pipeline.
+  genvar lane;
+  generate
+    for (lane = 0; lane < NPU_LANES; lane = lane + 1) begin : g_clear_lane
+      reg cmd_clear_copy;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) cmd_clear_copy <= 1'b0;
+        else cmd_clear_copy <= clear_next;
+      end
+
+      assign cmd_clear_lane[lane] = cmd_clear_copy;
+    end
+  endgenerate
 
   (* keep *)
   always @(posedge clk or negedge rst_n) begin

@@ -95,6 +95,7 @@ module wf_npu_top (
   wire        cmd_clear_dma;
   wire        cmd_clear_opf;
   wire        cmd_clear_tenc;
+  wire [NPU_LANES-1:0] cmd_clear_lane;
   wire        cmd_clear_pe;
   wire        cmd_clear_post;
   wire [3:0]  cmd_act_slot_use;
@@ -327,6 +328,7 @@ module wf_npu_top (
       .cmd_clear_dma        (cmd_clear_dma),
       .cmd_clear_opf        (cmd_clear_opf),
       .cmd_clear_tenc       (cmd_clear_tenc),
+      .cmd_clear_lane       (cmd_clear_lane),
       .cmd_clear_pe         (cmd_clear_pe),
       .cmd_clear_post       (cmd_clear_post),
       .cmd_act_slot_use     (cmd_act_slot_use),
@@ -498,6 +500,7 @@ module wf_npu_top (
       .clk                  (clk),
       .rst_n                (sys_rst_n),
       .cmd_clear            (cmd_clear_tenc),
+      .cmd_clear_lane       (cmd_clear_lane),
       .opf_set_valid        (opf_set_valid),
       .tenc_set_ready       (tenc_set_ready),
       .opf_set_act          (opf_set_act),

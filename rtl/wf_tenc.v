@@ -4,6 +4,7 @@ module wf_tenc (
     clk,
     rst_n,
     cmd_clear,
+    cmd_clear_lane,
     opf_set_valid,
     tenc_set_ready,
     opf_set_act,
@@ -57,6 +58,7 @@ module wf_tenc (
   input wire clk;
   input wire rst_n;
   input wire cmd_clear;
+  input wire [NPU_LANES-1:0] cmd_clear_lane;
   input wire opf_set_valid;
   output wire tenc_set_ready;
   input wire [NPU_COL_OPD_W-1:0] opf_set_act;
@@ -488,7 +490,7 @@ module wf_tenc (
       wf_tenc_lane u_lane (
           .clk               (clk),
           .rst_n             (rst_n),
-          .cmd_clear         (cmd_clear),
+          .cmd_clear         (cmd_clear_lane[ln]),
           .lane_start_next   (tenc_start_next),
           .lane_continue_next(tenc_continue_next),
           .lane_act_max      (tenc_act_max_s2[ln*TENC_CNT_W+:TENC_CNT_W]),

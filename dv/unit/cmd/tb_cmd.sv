@@ -41,6 +41,7 @@ module tb_cmd;
   wire cmd_busy, cmd_draining, cmd_flush, cmd_clear, cmd_wgt_use;
   wire [1:0] cmd_flush_copy;
   wire [3:0] cmd_clear_copy;
+  wire [NPU_LANES-1:0] cmd_clear_lane;
   wire [2:0] cmd_qlevel;
   wire [3:0] cmd_act_slot_use;
   wire cmd_rd_valid, cmd_wr_valid, cmd_cmp_valid;
@@ -198,6 +199,7 @@ module tb_cmd;
       .cmd_clear_dma       (cmd_clear),
       .cmd_clear_opf       (cmd_clear_copy[0]),
       .cmd_clear_tenc      (cmd_clear_copy[1]),
+      .cmd_clear_lane      (cmd_clear_lane),
       .cmd_clear_pe        (cmd_clear_copy[2]),
       .cmd_clear_post      (cmd_clear_copy[3]),
       .cmd_act_slot_use    (cmd_act_slot_use),
@@ -861,6 +863,7 @@ module tb_cmd;
   always @(posedge clk) begin
     if (sys_rst_n && (cmd_flush_copy != {2{cmd_flush}})) $fatal(1, "flush copies differ");
     if (sys_rst_n && (cmd_clear_copy != {4{cmd_clear}})) $fatal(1, "clear copies differ");
+    if (sys_rst_n && (cmd_clear_lane != {NPU_LANES{cmd_clear}})) $fatal(1, "lane clear copies differ");
   end
 
   // Abort pulses that land in the flush

@@ -51,6 +51,7 @@ module tb_tenc;
       .clk                 (clk),
       .rst_n               (rst_n),
       .cmd_clear           (cmd_clear),
+      .cmd_clear_lane      ({NPU_LANES{cmd_clear}}),
       .opf_set_valid       (opf_set_valid),
       .tenc_set_ready      (tenc_set_ready),
       .opf_set_act         (opf_set_act),
