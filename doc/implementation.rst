@@ -23,10 +23,11 @@ the repository:
 
    make synth BUILD=/path/to/build
 
-The flow writes its results, logs and reports below ``BUILD/synth``. Yosys
-and the database take about 31 minutes for the whole design on a loaded
-8-core machine, and the timing script about 20 minutes more, in up to 6 GB
-of memory. You can also synthesize a single unit by naming it as the top:
+The flow writes its results, logs and reports below ``BUILD/synth``. With
+``SYNTH_CORES=2`` on a loaded 8-core machine, Yosys and the database take
+about 25 minutes for the whole design and the timing script 7 to 15 minutes
+more, in up to 6 GB of memory. You can also synthesize a single unit by
+naming it as the top:
 
 .. code-block:: sh
 
@@ -115,9 +116,11 @@ is not buffered until placement.
 Yosys leaves the outputs of flops unbuffered, so the netlist is timed in two
 views.
 
-* **As synthesized.** Every net is timed as it is. A flop that drives 1,540
-  loads shows a slew of 60 ns, so this view shows where the flow must insert
-  buffer trees.
+* **As synthesized.** Every net is timed as it is. A flop that drives 657
+  loads shows a slew of 16 ns and a delay of 11.5 ns, so this view shows
+  where the flow must insert buffer trees. ABC buffers the nets inside each
+  module it maps, but not a net that leaves a module or enters many
+  instances of kept modules.
 * **Fanout buffered.** Every driver of a net with more than 32 loads is
   given the delay of a buffer tree with eight loads per level, 0.5 ns plus
   0.2 ns per level, and a slew of 0.1 ns at its loads. This view shows the
@@ -160,7 +163,7 @@ Report                            Contents
 Layout
 ------
 
-The whole design, at 1.66 million cells, is far above what the flow can lay
+The whole design, at 1.58 million cells, is far above what the flow can lay
 out in an hour, so the layout is done unit by unit, and the unit that is
 laid out is the PE (``wf_pe``). It is the tile that makes up the array and
 is repeated 64 times, and at 17,490 cells it is well below the 30,000 cells
@@ -229,40 +232,57 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The figures below come from ``make synth`` on the whole design, after the
-area changes of the term encoder, the operand fetch, the post-processor and
-the DMA, and before the clear was given one registered copy per unit. The
-Yosys step took 35 minutes on a shared machine, and ``syn/sta.tcl`` then
-timed its netlist. Slacks are in ns, setup at the slow corner and hold at
-the fast corner, before placement and with no wire load. Each unit's slack
-is that of the worst path ending in it, and ``(top)`` holds the paths to the
-output ports.
+The figures below come from ``make synth`` with ``SYNTH_CORES=2`` on the
+whole design, with one registered copy of the flush and clear per unit and
+one copy of the clear per term encoder lane. Yosys took 23 minutes and the
+database 2 minutes on a shared machine, and ``syn/sta.tcl`` then timed the
+netlist in 7 minutes. Slacks are in ns, setup at the slow corner and hold
+at the fast corner, before placement and with no wire load. Each unit's
+slack is that of the worst path ending in it, and ``(top)`` holds the paths
+to the output ports.
 
 ============== ========= ======= ============ ========= ======== ======= ======== =======
 Unit           Cells     Flops   Area (um2)   SRAM      Setup,   Hold,   Setup,   Hold,
                                               (um2)     as syn.  as syn. buffered buffered
 ============== ========= ======= ============ ========= ======== ======= ======== =======
-u_cmd          43,699    6,054   692,843      0         -28.833  0.123   5.413    0.123
-u_dma          20,617    5,692   498,095      210,484   -27.947  -0.166  6.055    -0.166
-u_opf          72,519    16,885  1,483,013    0         -28.915  0.153   6.102    0.153
-u_pe_array     1,145,040 53,259  13,964,274   0         -27.609  0.123   7.881    0.123
-u_post         73,943    9,208   1,182,167    0         -28.815  0.123   6.874    0.123
+u_cmd          43,755    6,112   696,740      0         5.413    0.123   5.413    0.123
+u_dma          20,786    5,701   499,661      210,484   6.055    -0.166  6.055    -0.166
+u_opf          72,519    16,885  1,483,013    0         6.102    0.153   6.102    0.153
+u_pe_array     1,170,016 53,323  14,413,096   0         3.938    0.123   7.960    0.123
+u_post         74,015    9,388   1,197,487    0         6.874    0.123   6.874    0.123
 u_pwr          24        3       318          0         11.131   0.194   11.131   0.194
-u_regs         480       104     9,493        0         7.181    0.170   7.181    0.170
+u_regs         495       104     9,564        0         7.087    0.170   7.087    0.170
 u_reset_sync   3         2       105          0         12.069   0.123   12.069   0.123
 u_spad         25,788    8,152   714,593      3,002,048 4.885    -0.128  4.885    -0.128
-u_tenc         175,708   12,450  2,234,952    0         -28.500  0.178   3.153    0.178
-(top)          0         0       0            0         3.752    0.722   3.752    0.722
-**total**      1,557,821 111,809 20,779,853   3,212,532 -28.915  -0.166  3.153    -0.166
+u_tenc         175,781   12,450  2,236,512    0         3.370    0.178   3.370    0.178
+(top)          0         0       0            0         3.684    0.722   3.684    0.722
+**total**      1,583,182 112,120 21,251,089   3,212,532 3.370    -0.166  3.370    -0.166
 ============== ========= ======= ============ ========= ======== ======= ======== =======
 
 The 24 SRAM macros are the 20 banks of the scratchpad and the four two-port
-macros of the DMA data buffers. With every net above fanout 32 buffered the
-design has no setup violation, and its tightest stage is the length sum of
-the term encoder (``tenc_len_s3`` to ``tenc_len_s4``, 3.153 ns of slack).
+macros of the DMA data buffers. The design has no setup violation in either
+view. Its tightest stage is the length sum of the term encoder
+(``tenc_len_s3`` to ``tenc_len_s4``, 23 logic cells and 31 buffers, 3.370 ns
+of slack), followed by the APB read from ``paddr`` to ``prdata`` (3.684 ns).
+The two views differ only in the PE array, where the worst path as
+synthesized is the drain copy from ``arr_acc_s4`` to ``arr_drain_data``
+(3.938 ns).
 
-The same run on the design before the area changes gave 1,656,356 cells,
-124,693 flops and 22,667,474 um2 of standard cells. Per unit, in cells:
+The lane copies of the clear were added after a run with one clear per unit
+only. In that run the term encoder's copy (``u_cmd/cmd_clear_tenc``) drove
+657 pins, because each of the 16 lanes passes the clear to 16 serializer
+instances. As synthesized, the flop took 11.5 ns and reached the weight
+registers of the operand fetch through ``tenc_set_ready`` (-4.188 ns, 13
+logic cells and 13 buffers), and the lane registers of the term encoder
+failed at -2.677 ns. No other unit failed, and the fanout buffered view gave
++2.988 ns. With a copy per lane, each drives about 40 pins. The PE array's
+copy reaches all 64 PEs, but ABC has buffered it inside each PE, so it
+drives about 200 pins and is not on a failing path.
+
+The area changes were measured with the same target before the clear
+copies. Before them the design had 1,656,356 cells, 124,693 flops and
+22,667,474 um2 of standard cells, and after them 1,557,821 cells, 111,809
+flops and 20,779,853 um2. Per unit, in cells:
 
 ============== ========= =========
 Unit           Before    After
@@ -319,18 +339,13 @@ been simulated, because the layout did not finish.
 Known violations
 ~~~~~~~~~~~~~~~~
 
-Every setup failure as synthesized starts at ``u_cmd/ctrl_state[1]``, the
-drain state flop whose decode reached every unit, and ends in the operand
-fetch, the term encoder, the post-processor, the DMA and the PE array (15
-logic cells and 13 buffers on the worst path, -28.915 ns). The same paths
-pass in the fanout buffered view, so the violation is the unbuffered net and
-not the logic. The clear and flush now come from one registered copy per
-unit, set from the next drain state so that no cycle moves, but this has
-not been synthesized and timed yet, and the PE array's copy still reaches
-every PE.
+Setup passes in both views. The hold violations are all at address pins of
+SRAM macros: the DMA buffers (from their pointers, -0.166 ns at worst) and
+the weight banks of the scratchpad (from ``u_pwr/pwr_wgt_sleep`` and
+``u_opf/u_wgt/opf_wgt_rd_addr``, -0.128 ns at worst). The macros need about
+0.39 ns of hold at the fast corner, and the violations are left to the hold
+repair of the flow after clock tree synthesis.
 
-The hold violations are all at address pins of SRAM macros: the weight
-banks (from ``u_pwr/pwr_wgt_sleep`` and ``u_opf/u_wgt/opf_wgt_rd_addr``) and
-the DMA buffers (from their pointers, -0.166 ns at worst). The macros need
-about 0.39 ns of hold at the fast corner, and the violations are left to the
-hold repair of the flow after clock tree synthesis.
+These figures are taken before placement, with an ideal clock and no wire
+load. The whole block has not been placed or routed, so its timing with
+wires, clock skew and the flow's buffer trees has not been measured.

@@ -119,7 +119,7 @@ regression list without its 200 random seeds.
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
-frontend and every module kept (`make synth`): 1,557,821 cells, 111,809 flops, 20.8 mm2 of standard cells and 3.2 mm2 of SRAM macros. With nets above fanout 32 buffered the worst setup slack is +3.153 ns at the slow corner, and hold fails only at SRAM address pins (-0.166 ns). See
+frontend and every module kept (`make synth`): 1,583,182 cells, 112,120 flops, 21.3 mm2 of standard cells and 3.2 mm2 of SRAM macros. The worst setup slack at the slow corner is +3.370 ns both as synthesized and with nets above fanout 32 buffered, and hold fails only at SRAM address pins (-0.166 ns). See
 `doc/implementation.rst` for the figures of each unit.
 
 This is not a release. The layout has not been signed off and the DMA stall
@@ -144,12 +144,11 @@ found by a probe or by reading the design.
   at both corners, but detailed routing did not finish DRC-clean in the
   time available (the second attempt stopped with about 13,000 violations in its first optimization iteration). `make pnr-check` has no final report to read,
   and the routed netlist has not been simulated.
-- As synthesized, the whole block fails setup at the slow corner on
-  unbuffered high-fanout nets (-28.915 ns, every failing path starting at one drain-state flop of the command processor). The clear now has one registered
-  copy per unit, but the PE array's copy still reaches every PE, and this
-  has not been re-timed. Hold fails only at SRAM address pins
-  (-0.166 ns), left to the flow's hold repair after clock tree synthesis.
-- Area is out of proportion in the PE array (14.0 mm2 of 24.0 mm2), where
+- Hold fails before placement at SRAM address pins of the DMA buffers
+  (-0.166 ns) and the scratchpad weight banks (-0.128 ns), left to the
+  flow's hold repair after clock tree synthesis. The whole block has only
+  been synthesized and timed without wires; it has not been placed.
+- Area is out of proportion in the PE array (14.4 mm2 of 24.5 mm2), where
   the exponent histogram of each PE (13,560 cells) dominates. The term
   encoder, operand fetch, post-processor and DMA were reduced (see
   `doc/implementation.rst`); the histogram was not.
