@@ -25,7 +25,7 @@ class Latencies:
     desc_check: int = 11
     desc_ahead: int = 6
     desc_pair: int = 8
-    check_after: int = 10
+    check_after: int = 9
     job_leave: int = 1
     seq_free: int = 2
     store_issue: int = 3
@@ -39,21 +39,30 @@ class Latencies:
     ar_next_input: int = 15
     read_free: int = 3
     row_land: int = 6
-    read_step: int = 4
+    read_step: int = 9
     read_issue: float = 1.5
     read_window: int = 4
     wait_origin: int = 6
     drain: int = 5
     post_ack: int = 1
-    release_read: int = 4
+    held_start: int = 2
+    release_read: int = 9
     release_address: int = 7
+    wgt_land: int = 7
+    wgt_address: int = 7
+    chunk_leave: int = 3
+    fence_release: int = 4
+    row_queue: int = 3
+    empty_fill: int = 16
+    empty_release: int = 2
     post_slot: int = 5
     store_release: int = 7
     post_fill: int = 18
-    row_done: int = 17
+    row_done: int = 18
     store_lead: int = 2
     store_read: int = 5
-    status_address: int = 10
+    status_address: int = 11
+    cascade_status: int = 9
     cascade_done: int = 0
     cascade_lead: float = 1.5
     entry_free: int = 4
@@ -90,6 +99,7 @@ class ReadChannel:
         self.lat = lat
         self.ar_last = -1e9
         self.r_next = 0.0
+        self.gapless = False
         self.outstanding = deque()
 
     def burst(self, ready, beats, spacing):
@@ -114,7 +124,9 @@ class ReadChannel:
         # Issue the address, then stream the beats in order
         t_ar = t + wait
         self.ar_last = t_ar
-        first = max(t_ar + lat.axi_latency + wait, self.r_next)
+        arrival = t_ar + lat.axi_latency + wait
+        self.gapless = self.r_next > 0 and self.r_next >= arrival
+        first = max(arrival, self.r_next)
         last = first + (beats - 1) / lat.ready_rate
         self.r_next = last + 1.0 / lat.ready_rate
         self.outstanding.append((first + lat.read_free, last + lat.read_free, beats))
@@ -129,11 +141,11 @@ class WriteChannel:
         self.read_next = 0.0
         self.buffered = deque()
         self.outstanding = deque()
-        self.records = deque()
+        self.records = []
 
     def record(self, ready):
         """Queue a status record that may be addressed from cycle ready on."""
-        self.records.append(ready)
+        bisect.insort(self.records, ready)
 
     def _address(self, ready, beats):
         """Address one burst from cycle ready and return its first and last W beat and its
@@ -159,11 +171,11 @@ class WriteChannel:
     def _records_before(self, t):
         """Address the status records that wait at a burst boundary before cycle t."""
         while self.records and self.records[0] <= max(t, self.aw_free):
-            self._address(self.records.popleft(), STATUS_BEATS)
+            self._address(self.records.pop(0), STATUS_BEATS)
 
     def flush(self):
         while self.records:
-            self._address(self.records.popleft(), STATUS_BEATS)
+            self._address(self.records.pop(0), STATUS_BEATS)
 
     def store(self, rows):
         """Issue the bursts of one store, given (ready, runs) per row, and return its last
@@ -187,7 +199,7 @@ class WriteChannel:
                     last_read = read - 1
 
                     # Address only a fully buffered burst, behind any waiting status record
-                    buffered = last_read + lat.store_read + 1
+                    buffered = last_read + lat.store_read
                     self._records_before(buffered)
                     _, last, done = self._address(buffered, beats)
                     self.buffered.append((last, beats))
@@ -226,6 +238,7 @@ class Unit:
     ready_last: float = 0.0
     lengths: list = field(default_factory=list)
     first_step: int = 0
+    windows: int = 1
     body_end: float = None
     end: float = None
 
@@ -237,6 +250,7 @@ class StoreItem:
     byte_lo: int
     byte_hi: int
     fill_unit: int
+    empty: bool = False
     last_read: float = None
     response: float = None
 
@@ -336,6 +350,8 @@ class JobModel:
         self.ring_release = [None, None]
         self.ring_index = 0
         self.step_count = 0
+        self.step_chunk = []
+        self.step_windows = []
         self.commands = []
         desc = [ReadItem(m, "desc", [(self.desc_addr[m], 4)]) for m in range(len(self.desc_addr))]
         bodies = []
@@ -391,6 +407,21 @@ class JobModel:
             unit.planes = min(layer.wpc, layer.in_wpp)
         self.units.append(unit)
         return unit
+
+    def _add_chunks(self, unit, rows, first_chunk):
+        """Note the first step and the weight windows of the chunk of every step of a unit."""
+        layer = self.layers[unit.layer][0]
+        if layer.op == OP_DWCONV:
+            words = 2 if layer.wgt16 else 1
+        else:
+            words = 32 if layer.wgt16 else 16
+        for k in range(len(unit.lengths)):
+            chunk = k // rows
+            self.step_chunk.append(unit.first_step + chunk * rows)
+            params = 8 if first_chunk and chunk == 0 else 0
+            self.step_windows.append(ceil_div(words + params, 4))
+        unit.windows = self.step_windows[unit.first_step]
+        self.step_count += len(unit.lengths)
 
     def _build_conv(self, m, layer, schedule, body):
         weight_tiles = layer.weight_tiles
@@ -449,7 +480,7 @@ class JobModel:
                                           int(lengths[-1]))
                     unit.before_last = [int(x) for x in lengths[-5:-1]]
                     unit.lengths = [int(x) for x in lengths]
-                    self.step_count += len(unit.lengths)
+                    self._add_chunks(unit, record.rows, True)
                     pair_end[record.y] = unit.index
                     if streaming:
                         unit.rows_from = in_item
@@ -466,9 +497,9 @@ class JobModel:
                 self.commands.append((m, passes_first, last_unit.index,
                                       j == len(weight_tiles) - 1))
 
-                # Release the weight slot after the tile's last pass
+                # Release the weight slot with the last window of the tile's last chunk
                 if not single or i == len(row_tiles) - 1:
-                    self.ring_release[w_slot] = ("unit", last_unit.index)
+                    self.ring_release[w_slot] = ("chunk", last_unit.index)
 
             # The slot is released by its last step, which waits for the whole load
             if streaming:
@@ -524,7 +555,7 @@ class JobModel:
             item, slot = self._weight_load(m, layer.w_addr + 8 * seg * WGT_SLOT_WORDS, words,
                                            body)
             seg_items.append(item)
-            self.ring_release[slot] = ("unit", first_unit + seg_last_step[seg])
+            self.ring_release[slot] = ("chunk", first_unit + seg_last_step[seg])
 
         # Run one unit per step
         step = 0
@@ -533,7 +564,7 @@ class JobModel:
                 length = int(schedule.lengths[step])
                 unit = self._new_unit(m, length, 1, chunk == record.steps - 1, length)
                 unit.lengths = [length]
-                self.step_count += 1
+                self._add_chunks(unit, 1, chunk == 0)
                 unit.reads = [seg_items[(int(schedule.wgt_hi[step]) - 1) // WGT_SLOT_WORDS]]
                 if step == 0:
                     unit.reads.append(in_item)
@@ -580,7 +611,13 @@ class JobModel:
         lat = self.lat
         if kind == "unit":
             return self._release(self.units[target]) + lat.release_address
+        if kind == "chunk":
+            unit = self.units[target]
+            last = unit.first_step + len(unit.lengths) - 1
+            return self._last_window(self.step_chunk[last], 2) + lat.wgt_address
         self._advance_store(target)
+        if target.empty:
+            return target.response + 1
         return target.last_read + lat.store_release + lat.release_address - lat.post_slot
 
     def _slot_free(self, event):
@@ -590,7 +627,42 @@ class JobModel:
         if kind == "unit":
             return self._release(self.units[target]) + lat.post_slot
         self._advance_store(target)
+        if target.empty:
+            return target.response + 1
         return target.last_read + lat.store_release
+
+    def _read_request(self, j):
+        """Return the last activation read request of global step j from the step starts."""
+        lat = self.lat
+        unit = self.units[bisect.bisect_right(self.unit_first_step, j) - 1]
+        request = self._step(j) - lat.read_step
+        if j >= lat.read_window:
+            spread = 2 * (unit.planes - 1)
+            request = min(request, self._step(j - lat.read_window) + lat.read_issue + spread)
+        return request
+
+    def _last_window(self, first, depth):
+        """Return the last weight window request of the chunk whose first step is first.
+
+        Chunk c is read after the last window of chunk c - 1 and after chunk
+        c - 2 leaves the weight buffer with its last step.
+        """
+        lat = self.lat
+        unit = self.units[bisect.bisect_right(self.unit_first_step, first) - 1]
+        layer_first = self.units[self.layer_units[unit.layer][0]].first_step
+        windows = self.step_windows[first]
+        if depth == 0 or first == layer_first:
+            return self._read_request(first)
+        previous = self.step_chunk[first - 1]
+        after = self._last_window(previous, depth - 1)
+        if previous > layer_first:
+            after = max(after, self._leave(previous - 1, depth - 1))
+        return after + lat.read_issue + 2 * (windows - 1)
+
+    def _leave(self, j, depth):
+        """Return the cycle in which global step j leaves the operand buffer."""
+        later = max(self._read_request(j), self._last_window(self.step_chunk[j], depth))
+        return later + self.lat.chunk_leave
 
     def _release(self, unit):
         """Return the last operand read request of the releasing step.
@@ -765,14 +837,21 @@ class JobModel:
                         break
                     if store.byte_lo < hi and lo < store.byte_hi:
                         self._advance_store(store)
-                        t = max(t, store.response)
+                        t = max(t, store.response + lat.fence_release)
             done = t
             item.run_done = []
             spacing = lat.ar_next_input if item.kind == "act" else lat.ar_next
             for addr, words in item.runs:
+                gapless = None
                 for _, beats in bursts(addr, words):
                     done = max(done, self.rd.burst(t, beats, spacing))
                     spacing = lat.ar_spacing
+                    if gapless is None:
+                        gapless = self.rd.gapless
+
+                # Queue a row whose beats follow the previous ones without a gap
+                if item.kind == "act" and gapless and lat.ready_rate >= 1.0:
+                    done += lat.row_queue
                 item.run_done.append(done)
             item.done = done
             self.read_cursor += 1
@@ -790,7 +869,12 @@ class JobModel:
             data_ready = 0.0
             for item in unit.reads:
                 self._advance_reads(item)
-                data_ready = max(data_ready, item.done + lead)
+                if item.kind == "wgt":
+                    windows = 2 * (unit.windows - 1)
+                    data_ready = max(data_ready,
+                                     item.done + lat.wgt_land + windows + lat.read_step)
+                else:
+                    data_ready = max(data_ready, item.done + lead)
             if unit.cascade_from >= 0:
                 _, producer_end = self.layer_units[unit.cascade_from]
                 data_ready = max(data_ready,
@@ -824,11 +908,11 @@ class JobModel:
                         held[offset] = ready - cursor
                         cursor = ready
 
-            # Hold the last step of a pass until the cycle after every earlier pass is acknowledged
+            # Hold the last step of a pass until every earlier pass is acknowledged
             body_end = cursor + unit.duration - unit.last - position
             last_begin = body_end
             if unit.pass_end and self.acks:
-                last_begin = max(body_end, self.acks[-1] + 1)
+                last_begin = max(body_end, self.acks[-1] + lat.held_start)
 
             # Count the part of the hold in which the post-processor waited for its slot
             slot_lo, slot_hi = self.slot_wait
@@ -852,8 +936,12 @@ class JobModel:
             # Post-process the finished pass
             if unit.pass_end:
                 drain_valid = unit.end - 1 + lat.drain
-                cycles = unit.pixels * (2 if unit.out16 else 1)
+                cycles = max(1, unit.pixels * (2 if unit.out16 else 1))
                 post_begin = max(drain_valid, self.post_free)
+
+                # Skip the cycle right after an acknowledge
+                if self.acks and abs(post_begin - self.acks[-1] - 1) < 0.5:
+                    post_begin = self.acks[-1] + 2
 
                 # Write the output slot only once its earlier user has released it
                 slot_free = post_begin
@@ -864,8 +952,16 @@ class JobModel:
                 ack = slot_free + cycles - 1 + lat.post_ack
                 self.post_free = slot_free + cycles
                 self.acks.append(ack)
-                self.fill_time[unit.index] = ack + lat.post_fill
-                self.row_time[unit.index] = ack + lat.row_done
+                if unit.pixels:
+                    self.fill_time[unit.index] = ack + lat.post_fill
+                    self.row_time[unit.index] = ack + lat.row_done
+                else:
+                    self.fill_time[unit.index] = ack + lat.empty_fill
+                    self.row_time[unit.index] = ack + lat.empty_fill
+
+                # Queue the status record of a CASOUT layer once its slot is full
+                if self.layers[m][0].casout and unit.index == self.layer_units[m][1] - 1:
+                    self.wr.record(self.fill_time[unit.index] + lat.cascade_status)
             self.unit_cursor += 1
             self._issue_stores()
 
@@ -878,16 +974,22 @@ class JobModel:
             fill = self.fill_time[store.fill_unit]
             rows = [(fill if unit is None else min(self.row_time[unit], fill), runs)
                     for runs, unit in store.rows]
-            if not rows:
-                rows = [(fill, [])]
-            last_read, response = self.wr.store(rows)
-            store.last_read = last_read
-            store.response = response
+
+            # Release the slot of a store without words after the stores ahead of it respond
+            if not any(words for _, runs in rows for _, words in runs):
+                release = fill
+                for earlier in self.stores[:self.store_cursor]:
+                    release = max(release, earlier.response)
+                store.empty = True
+                store.response = release + lat.empty_release
+                store.last_read = store.response
+            else:
+                store.last_read, store.response = self.wr.store(rows)
             self.store_cursor += 1
 
             # Queue the status record once the layer's last store has its response
             if store is self.layer_stores[store.layer][-1]:
-                self.wr.record(response + lat.status_address)
+                self.wr.record(store.response + lat.status_address)
 
     def _advance_store(self, store):
         if store.response is None:
