@@ -233,7 +233,6 @@ class Unit:
     cascade_from: int = -1
     rows_from: ReadItem = None
     row_needs: list = field(default_factory=list)
-    before_last: list = field(default_factory=list)
     planes: int = 1
     ready_last: float = 0.0
     lengths: list = field(default_factory=list)
@@ -478,7 +477,6 @@ class JobModel:
                                                record.first_step + record.steps]
                     unit = self._new_unit(m, int(lengths.sum()), record.pixels, True,
                                           int(lengths[-1]))
-                    unit.before_last = [int(x) for x in lengths[-5:-1]]
                     unit.lengths = [int(x) for x in lengths]
                     self._add_chunks(unit, record.rows, True)
                     pair_end[record.y] = unit.index
@@ -594,6 +592,7 @@ class JobModel:
         self.taken_time = {}
         self.accept_time = {}
         self.step_start = []
+        self.step_read = []
         self.completion = {}
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
         self._advance_units(len(self.units) - 1)
@@ -632,14 +631,10 @@ class JobModel:
         return target.last_read + lat.store_release
 
     def _read_request(self, j):
-        """Return the last activation read request of global step j from the step starts."""
-        lat = self.lat
-        unit = self.units[bisect.bisect_right(self.unit_first_step, j) - 1]
-        request = self._step(j) - lat.read_step
-        if j >= lat.read_window:
-            spread = 2 * (unit.planes - 1)
-            request = min(request, self._step(j - lat.read_window) + lat.read_issue + spread)
-        return request
+        """Return the last activation read request of global step j."""
+        if j >= len(self.step_read):
+            self._advance_units(bisect.bisect_right(self.unit_first_step, j) - 1)
+        return self.step_read[j]
 
     def _last_window(self, first, depth):
         """Return the last weight window request of the chunk whose first step is first.
@@ -665,36 +660,13 @@ class JobModel:
         return later + self.lat.chunk_leave
 
     def _release(self, unit):
-        """Return the last operand read request of the releasing step.
-
-        The reads of step i start once step i - 4 has started and the reads of
-        step i - 1 are done, or later when its operands arrive, and come at
-        least release_read cycles before the step.
-        """
+        """Return the last operand read request of the releasing step, which waits for the
+        whole load and comes at least release_read cycles before the step."""
         lat = self.lat
         self._advance_units(unit.index)
         last_start = unit.end - unit.last
-
-        # Walk back to the start of step i - 4
-        back = lat.read_window
-        current = unit
-        start = last_start
-        body_end = unit.body_end
-        while back > 0:
-            for length in reversed(current.before_last):
-                if back == 0:
-                    break
-                body_end -= length
-                start = body_end
-                back -= 1
-            if back == 0 or current.index == 0:
-                break
-            current = self.units[current.index - 1]
-            start = current.end - current.last
-            body_end = current.body_end
-            back -= 1
-        spread = 2 * (unit.planes - 1)
-        request = max(start + lat.read_issue + spread, unit.ready_last - lat.read_step)
+        last = unit.first_step + len(unit.lengths) - 1
+        request = max(self.step_read[last], unit.ready_last - lat.read_step)
         return min(request, last_start - lat.release_read)
 
     def _start(self, m):
@@ -926,12 +898,18 @@ class JobModel:
             # Note the start of every step for the operand fetch walk
             t = begin
             offset = 0
-            for length in unit.lengths[:-1]:
+            waited = {unit.first_step} if data_ready > free else set()
+            for k, length in enumerate(unit.lengths[:-1]):
+                if offset in held:
+                    waited.add(unit.first_step + k)
                 t += held.get(offset, 0.0)
                 self.step_start.append(t)
                 t += length
                 offset += length
+            if offset in held:
+                waited.add(unit.first_step + len(unit.lengths) - 1)
             self.step_start.append(last_begin)
+            self._note_reads(unit, waited)
 
             # Post-process the finished pass
             if unit.pass_end:
@@ -964,6 +942,30 @@ class JobModel:
                     self.wr.record(self.fill_time[unit.index] + lat.cascade_status)
             self.unit_cursor += 1
             self._issue_stores()
+
+    def _note_reads(self, unit, waited):
+        """Note the last activation read request of every step of a unit.
+
+        The reads of step i start once step i - 4 has started, the reads of
+        step i - 1 are done and step i - 2 has left the operand buffer, and a
+        step that waited for its operands was read read_step before it started.
+        """
+        lat = self.lat
+        spread = 2 * (unit.planes - 1)
+        layer_first = self.units[self.layer_units[unit.layer][0]].first_step
+        for j in range(unit.first_step, unit.first_step + len(unit.lengths)):
+            latest = self.step_start[j] - lat.read_step
+            request = None
+            if j not in waited:
+                if j >= lat.read_window:
+                    request = self.step_start[j - lat.read_window] + lat.read_issue + spread
+                if j >= 1:
+                    chained = self.step_read[j - 1] + 2 + spread
+                    request = chained if request is None else max(request, chained)
+                if j - 2 >= layer_first:
+                    emptied = self._leave(j - 2, 2) + lat.read_issue + spread
+                    request = emptied if request is None else max(request, emptied)
+            self.step_read.append(latest if request is None else min(request, latest))
 
     def _issue_stores(self):
         while self.store_cursor < len(self.stores):
