@@ -56,7 +56,7 @@ a server that takes its next item as soon as its inputs are ready, and an
 item that depends on another engine advances that engine first. Times count
 from the APB access phase of the JOB_PUSH write. The rules are those of the
 Performance model section of the specification, and the model stays at the
-level of transactions: loads, bursts, steps, passes and store rows.
+level of transactions: loads, bursts, steps, chunks, passes and store rows.
 
 * A layer is taken by the sequencer ``desc_check`` cycles after the last
   beat of its descriptor, or for a CASOUT layer of the next descriptor. It
@@ -92,29 +92,49 @@ level of transactions: loads, bursts, steps, passes and store rows.
   returns in order one memory latency after the address at the mean ready
   rate.
 * A step that reads input row r starts ``row_land + 2 (p - 1) + read_step``
-  cycles after the last beat of that row, where p is the number of
-  activation planes of the layer (``a_r`` in the specification). The same
-  lead applies to the input of a fully connected layer and to the whole
-  load before the step that releases the slot. The specification gives no
-  latency from the last beat of a weight tile to its first step, and the
-  model uses the same lead. The first step of a CASIN layer waits
-  ``cascade_lead + 2 (p - 1) + read_step`` after its input slot is full.
+  cycles after the last beat of that row (15 for one plane), where p is the
+  number of activation planes of the layer (``a_r`` in the specification).
+  The same lead applies to the input of a fully connected layer and to the
+  whole load before the step that releases the slot. With a memory that
+  keeps every flag high, a row whose first beat follows the previous beat
+  without a gap lands ``row_queue`` cycles later. The first step of a CASIN
+  layer waits ``cascade_lead + 2 (p - 1) + read_step`` after its input slot
+  is full.
+* Weights are read by chunk, one chunk for the one or two steps of a row
+  pair, in windows of four words. The first chunk of a pass carries the 8
+  parameter words as well. The first step of a pass that waits for a weight
+  load starts ``wgt_land + 2 (n - 1) + read_step`` after the load's last
+  beat, for n windows. Chunk c is read 1 or 2 cycles after the later of
+  the last window of chunk c - 1 and the cycle in which chunk c - 2 leaves
+  the weight buffer, which is ``chunk_leave`` after the later of the last
+  activation read and the last window of its last step. The model follows
+  this back over two chunks.
+* The last activation read request of step i comes ``2 (p - 1)`` after the
+  later of three events: the next issue cycle after the start of step
+  i - 4, the issue cycle two after the last read of step i - 1, and the
+  next issue cycle after step i - 2 leaves the operand buffer. It comes at
+  most ``read_step`` before the step starts, and exactly that when the step
+  waited for its operands.
 * A fully connected layer streams its weight array in segments of 2,048
   words (16 KiB) from W_ADDR, alternating between the two weight slots. A
   step waits for the segment that holds the last word of its chunk, and
   segment k + 2 waits for the release of segment k's slot.
 * Steps run back to back. A pass reaches the post-processor ``drain``
   cycles after its last cycle, and the post-processor takes one pixel per
-  cycle (two with OUT16) from that cycle on. It acknowledges the pass
-  ``post_ack`` after the last pixel, and the last step of the next pass is
-  held until the cycle after that acknowledge.
-* The last step that reads a slot, activation or weight, releases it. Its
-  last operand read request comes ``read_issue + 2 (p - 1)`` after the
-  start of the step ``read_window`` steps earlier, or ``read_step`` before
-  its operands are ready if that is later, and at least ``release_read``
-  before the step starts. A load that waits for the slot is addressed
-  ``release_address`` after that request, and a load also waits for the
-  write responses of earlier stores that overlap it.
+  cycle (two with OUT16) from that cycle on, except in the cycle right
+  after an acknowledge. It acknowledges the pass ``post_ack`` after the
+  last pixel, and the last step of the next pass is held until
+  ``held_start`` after that acknowledge. A pass without pixels takes one
+  cycle, and a fill that it carries sets the slot token ``empty_fill``
+  after its acknowledge.
+* An input slot is released by the last operand read request of its last
+  step, which waits for the whole load and comes at least ``release_read``
+  before the step starts. A load that waits for it is addressed
+  ``release_address`` after that request. A weight slot is released by the
+  last window of the last chunk that reads it, and a load that waits for it
+  is addressed ``wgt_address`` after that window. A load behind a fence is
+  addressed ``fence_release`` after the write response of the last earlier
+  store that overlaps it.
 * The post-processor takes the first pass of a row tile once the earlier
   user of its output slot has released it, ``post_slot`` after the last
   operand read request of the releasing step or ``store_release`` after
@@ -127,12 +147,18 @@ level of transactions: loads, bursts, steps, passes and store rows.
   store waits at each row's first burst and requests the row
   ``store_lead`` after the row is complete and the reads of the row before
   have been requested. Words are read at one per cycle into a 64-beat
-  buffer, and a burst is addressed ``store_read + 1`` cycles after its last
+  buffer, and a burst is addressed ``store_read`` cycles after its last
   read request. The testbench memory answers a write burst one latency
   after its address, and never before its last beat.
+* A store without words waits for its full slot and for the write
+  responses of every store ahead of it, and releases the slot
+  ``empty_release`` after the later of the two. Its layer completes in
+  that cycle. The specification gives no latency from that release to a
+  pass or a load that waits for the slot, and the model uses one cycle.
 * A layer completes at its last write response, or with CASOUT once its
   output slot is full. The status record of a stored layer takes the write
-  channel ``status_address`` after that response, at the next burst
+  channel ``status_address`` after that response, and that of a CASOUT
+  layer ``cascade_status`` after its slot is full, at the next burst
   boundary, as one burst of 4 beats.
 
 A wait before a step counts as DMA_WAIT when data or a slot was missing and
@@ -143,11 +169,11 @@ fence counts, but the previous layer's steps do not.
 
 The table gives the values the model uses. Every value comes from the
 Performance model table or text of the specification except the two memory
-settings, which are the testbench's, and the three values named below.
-``row_done`` and ``store_read`` are counted from the stages the
-specification lists for ``post_fill`` and ``store_release``.
-``wait_origin`` was measured at the ports on an earlier design and only
-places the start of the DMA_WAIT count. Where the specification gives 1 or
+settings, which are the testbench's, and ``wait_origin``, which was
+measured at the ports on an earlier design and only places the start of the
+DMA_WAIT count. ``row_done`` and ``store_read`` are the counts of the
+Output rows table, and ``chunk_leave``, ``row_queue``, ``empty_fill`` and
+``empty_release`` are given in the text. Where the specification gives 1 or
 2 cycles, the model takes the mean.
 
 =================== ====== =======================================================
@@ -160,9 +186,8 @@ cmd_start           2      JOB_PUSH access phase to the start of the job's first
                            layer
 desc_fetch          6      layer start to its descriptor read address
 desc_check          11     last descriptor beat to the layer being taken
-check_after         10     layer taken to the next layer being taken, when the
-                           next descriptor was read ahead (checked in the cycle
-                           after, taken 9 cycles later)
+check_after         9      layer taken to the next layer being taken, when the
+                           next descriptor was read ahead
 desc_ahead          6      layer taken to the next descriptor read address
 desc_pair           8      last beat of a CASOUT layer's descriptor to the next
                            descriptor read address
@@ -184,29 +209,44 @@ read_free           3      read beat to the address of a burst that waits for it
                            buffer entry
 row_land            6      last beat of an input row to the first operand read
                            request of a step that reads it
-read_step           4      last operand read request of a step to its start
+row_queue           3      added to ``row_land`` for a row whose beats follow the
+                           previous ones without a gap, every flag high
+read_step           9      last operand read request of a step to its start
 read_issue          1.5    next issue cycle of an operand read, 1 or 2
 read_window         4      steps by which the operand fetch can read ahead
+wgt_land            7      last beat of a weight load to the first window of a
+                           chunk that waits for it
+chunk_leave         3      later of a step's last activation read and its
+                           chunk's last window to the step leaving the operand
+                           buffer
 drain               5      last cycle of a pass to drain valid
 post_ack            1      last pixel of a pass to its acknowledge
-release_read        4      releasing step's last read request to its first cycle,
+held_start          2      acknowledge to the start of a held last step
+release_read        9      releasing step's last read request to its first cycle,
                            at least
 release_address     7      that read request to the first address of a load
                            waiting for the slot
+wgt_address         7      last window of the last chunk that reads a weight slot
+                           to the first address of a load waiting for the slot
+fence_release       4      write response of the last overlapping store to the
+                           first address of a load behind the fence
 post_slot           5      that read request to the first pixel of a pass waiting
                            for the slot
 store_release       7      a store's last scratchpad read request to the first
                            pixel of a pass waiting for its slot
 post_fill           18     acknowledge of a row tile's last pass to slot full
-row_done            17     acknowledge of a pair-ending pass to its completed
-                           rows, from the bank write (14 of the ``post_fill``
-                           stages) and 3 cycles to the row count
+empty_fill          16     acknowledge of a pass without pixels to slot full
+row_done            18     acknowledge of a pair-ending pass to its completed
+                           rows
 store_lead          2      completed row or full slot to the row's first read
                            request
-store_read          5      scratchpad read request to its data in the write
-                           buffer (request register and bank read and return)
-status_address      10     last store response of a layer to its status record
+store_read          5      last scratchpad read request of a store burst to its
+                           write address
+empty_release       2      full slot or last write response ahead, whichever is
+                           later, to the release by a store without words
+status_address      11     last store response of a layer to its status record
                            address
+cascade_status      9      CASOUT slot full to its status record address
 cascade_done        0      CASOUT slot full to layer completion
 cascade_lead        1.5    CASOUT slot full to the consumer's first operand read
                            request, 1 or 2
@@ -228,55 +268,45 @@ Where the model is not exact
 
 Run a case with the plusarg ``+axi_trace`` and compare the handshakes in
 ``axi.log`` with the model's addresses to find where the model departs
-from the design. With a memory that keeps every ready high (``axi 40
-100``), every read address of ``r1_requant``, and of ``chain6_1x1`` up to
-its first fenced load, comes in exactly the cycle the model gives. The
-departures below remain. Each is an open question on the specification,
-and the model keeps the specification's reading rather than a value taken
-from the design. Cycles count from the JOB_PUSH access phase.
+from the design. With a memory that keeps every flag high (``axi 40
+100``), TOTAL of every layer of ``r1_requant``, ``chain6_1x1``,
+``multi_tile_dbl`` and ``chain3_fence`` is within 1 cycle of the model, and
+that of every layer of ``gesture_net`` and ``r8_store_bound_1x1`` within 4
+cycles. The departures below remain. Each is an open question on the
+specification, and the model keeps the specification's reading rather than
+a value taken from the design. Cycles count from the JOB_PUSH access phase.
 
-* Stores of INT8 outputs are late. In ``r1_requant`` at ``axi 40 100`` the
-  last beat of input row 1 arrives at 154, so the first pass ends at 170,
-  is acknowledged at 190, its row pair completes at 207, the store
-  requests the row at 209 and addresses it at 222. The design addresses it
-  at 231, and every store burst of the case is 9 to 11 cycles later than
-  the model. The first layer of ``corner_min_values`` is 6 to 11 cycles
-  late as well, while its OUT16 layer is within 3 cycles. The
-  specification gives no latency from a store's read request to its write
-  address, and its count from the acknowledge to the completed row does
-  not match this.
-* Passes that wait for the post-processor are one cycle longer each. In
-  ``r8_store_bound_1x1`` at ``axi 40 100`` POST_WAIT is 4,000 against the
-  model's 3,750 over 256 passes, so every held last step starts one cycle
-  later than the model gives. The model lets the post-processor take the
-  first pixel in the cycle of drain valid. Taking it one cycle later gives
-  150 of 155 layers within 3% on the regression list, but the
-  specification does not say which cycle is meant.
-* The release of a slot by a step with four activation planes is late. In
-  ``corner_min_values`` at ``axi 40 100`` the input load of layer 0.2
-  waits for slot 0, which the last step of layer 0.1 (ACT16, steps of 8
-  and 10 cycles) releases. Reading from the start of step ``i - 4`` gives
-  its first address at 1084.5, and the design addresses it at 1102,
-  about 9 cycles before that last step starts instead of during step
-  ``i - 4``.
-* The release of a weight slot comes one step earlier than the rule gives.
-  In ``multi_tile_dbl`` at ``axi 40 100`` every reload of a weight tile is
-  addressed 20.5 cycles before the model's time, about one 16-cycle step.
-  The second step of a two-row chunk reuses the chunk's weights, and the
-  specification does not say whether it counts as reading the weight slot.
-* A load that waits for the response of an overlapping store is addressed 4
-  cycles after the B handshake in ``chain6_1x1`` at ``axi 40 100`` (B at 312, AR
-  at 316). The specification gives no latency for it, and the model uses 0.
+* Stores of OUT16 outputs are early, and the stores of the layer after them
+  are late. In ``corner_min_values`` at ``axi 40 100`` the six store bursts
+  of layer 0.1 (a16w16o16, 12 beats) are addressed 5 to 10 cycles before
+  the model's time (the first at 904, the model gives 911), while those of
+  its INT8 layer 0.0 are within 3 cycles. The bursts of layer 0.2 come 2 to
+  7 cycles after the model's time (the first at 1394 against 1387), and the
+  input load of layer 0.2, which waits for slot 0, is addressed at 1123
+  against 1121. Layer 0.1 is 7 cycles shorter than the model and layer 0.2
+  11 cycles longer (2.4%). The specification gives the OUT16 drain as two
+  cycles per pixel and no other OUT16 latency, and the reads of layer 0.2
+  follow steps of four activation planes, whose read chain the model takes
+  from the specification's text.
+* The model does not delay a step when its operand read chain comes later
+  than ``read_step`` before the step's start. It only moves the read, and so
+  the slot release, to that bound. With steps shorter than the reads of
+  four planes or of a WGT16 chunk this can make the model's steps early.
 * The memory of the testbench asserts its ready and valid flags at random
   with 80% probability, and the model uses the mean rate. Read addresses of
   the same layer then move by up to 8 cycles from case to case, and on layers
-  shorter than about 500 cycles this alone moves TOTAL by up to 3%.
+  shorter than about 500 cycles this alone moves TOTAL by up to 3%. The
+  extra 3 cycles of a queued row are applied only with every flag high,
+  because the specification traced them only there.
 * Some rules depend on data that the model does not follow, and are left
   out: a bank conflict between an operand read and the post-processor
-  (``post_bank``), read beats that queue in the read buffer while the route
-  waits for a bank or a row count, operand reads that wait for the weights of
-  step ``i - 2``, and the release of a slot by a store without words. The
-  status record of a CASOUT layer is left out of the write channel.
+  (``post_bank``), and read beats that queue in the read buffer while the
+  route waits for a bank or a row count at a ready rate below 100%. The
+  weight chunk rules are followed back over two chunks only.
+* DMA_WAIT of the model is above the design's on most layers (for example
+  431 against 344 on ``r8_store_bound_1x1`` at ``axi 40 100``), because the
+  count starts ``wait_origin`` after the first load address, a value
+  measured on an earlier design. TOTAL is not affected.
 * A trace of ``chain3_fence`` taken before stores followed completed rows
   showed the third layer's first read address 7 cycles after the last write
   beat of the store it overlaps, which looked earlier than that store's
