@@ -107,7 +107,7 @@ seeds, so they count only towards bit-exact output.
 | Target | Limit | Measured | Target |
 |---|---|---|---|
 | Bit-exact output | every test | 259 of 259 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
-| Per-layer cycles against the model | 3% | missed: 8 of 155 layers over, worst 5.0% (`chain6_1x1` layer 0.2) | `make targets` |
+| Per-layer cycles against the model | 3% | met: 155 of 155 layers within 3%, worst 2.1% (`corner_min_values` layer 0.2) | `make targets` |
 | DMA stalls on conv layers | 5% | missed: 81 of 132 conv layers over, 3.4% of all conv cycles | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
@@ -124,7 +124,7 @@ frontend and every module kept (`make synth`): 1,557,821 cells, 111,809 flops, 2
 `doc/implementation.rst` for the figures of each unit.
 
 This is not a release. The layout has not been signed off and the DMA stall
-and cycle targets are missed, as listed below.
+target is missed, as listed below.
 
 ## Known issues
 
@@ -132,17 +132,14 @@ Each line is a missed target, a failing or missing check, or a weakness
 found by a probe or by reading the design.
 
 - DMA stalls miss the 5% target. The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.4% and conv2 0.4%), but the 12x12 layers of the error and abort cases wait 5.9% to 6.6%, `masks_r6` up to 6.0%, and single-layer cases whose first load no compute can hide wait 15% to 17% (`conv3x3_s2_pad1_int8` 16.2%). The pointwise layer pw4 of the gesture stream waits 8.3% to 8.7%, and the chained 1x1 layers of `chain6_1x1` about 70%. These figures are from `make targets` on the regression list without its random seeds.
-- Per-layer cycles miss the 3% target on 8 of 155 layers (`make targets`,
-  worst 5.0% on `chain6_1x1` layer 0.2). The misses are the six 1x1 layers
-  of `chain6_1x1`, `r1_requant` and `corner_min_values` layer 0.2, all with
-  the design slower than the model. The model follows the specification's
-  Performance model rules, and the remaining departures are open questions
-  on the specification, listed in the verification guide (Where the model
-  is not exact): the store path of INT8 outputs is 9 to 11 cycles longer
-  than the specified latencies give, each pass held by the post-processor
-  takes one cycle more, a slot released by a step with four activation
-  planes frees later than the read-ahead rule gives, and no latency is
-  given from a store's write response to the load that waits for it.
+- Per-layer cycles meet the 3% target, but the model still departs from
+  the design where the specification leaves the timing open (verification
+  guide, Where the model is not exact). With every memory flag high, the
+  OUT16 layer of `corner_min_values` stores 5 to 10 cycles earlier than the
+  model, and the layer after it stores 2 to 7 cycles later (+2.4% on its
+  TOTAL). The model does not delay a step whose operand reads come late,
+  follows the weight chunk rules back over two chunks only, and its
+  DMA_WAIT is above the design's on most layers.
 - The layout has not passed. `make pnr` lays out the PE alone (17,490
   cells), because the other units do not shrink with the array and keep any
   reduced block above 150,000 cells. Two attempts reached detailed routing;
