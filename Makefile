@@ -7,14 +7,31 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 2
 
+# C++ optimization of the top-level and unit builds. Unit runs take seconds,
+# so their builds skip the optimizer, which costs most of their compile time.
+TOP_OPT ?= -O1
+UNIT_OPT ?= -O0
+
 RTL_INC := rtl/include
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
           -I$(RTL_INC) -Idv/checkers --x-assign unique --x-initial unique \
-          -CFLAGS -O1 --output-split 20000 -j $(JOBS)
+          --output-split 20000 -j $(JOBS)
+TOP_FLAGS = $(VFLAGS) -CFLAGS $(TOP_OPT)
+
+# Share compiled objects between builds through ccache where it is installed.
+# The cache is kept in the build folder because CI runs with an empty HOME.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(BUILD)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 UNITS := tenc spad pe post opf dma cmd
 
-.PHONY: all ci lint lint-sim lint-asic elab test test-units test-top tb formal clean xcheck xcheck-job
+.PHONY: all ci lint lint-sim lint-asic elab test test-units test-top test-top-cov tb tb-cov formal clean \
+        xcheck xcheck-job
 all: lint test elab
 
 ci:
@@ -37,16 +54,28 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp TERM=dumb yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Unit testbenches: dv/unit/NAME/tb_NAME.sv with its own files.f
+# Unit testbenches: dv/unit/NAME/tb_NAME.sv with its own files.f. Every unit
+# build carries the coverage counters, so one run gives both the verdict and
+# the coverage file. The C++ is kept in fixed pieces, not grouped by job
+# count, so a mutant copy finds every piece that its line leaves unchanged in
+# the compiler cache.
+UNIT_FLAGS = $(VFLAGS) -CFLAGS $(UNIT_OPT) --output-groups 0 --output-split 60000 \
+             $(COVERAGE_FLAGS) dv/coverage/coverage.vlt
+
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(VFLAGS) --top-module tb_$* -Mdir $(BUILD)/unit-$* \
+	@rm -f $(BUILD)/unit-$*/sim $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/coverage.dat
+	@echo "unit $*: building"
+	$(VERILATOR) $(UNIT_FLAGS) --top-module tb_$* -Mdir $(BUILD)/unit-$* \
 	  -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/unit-$*/build.log; exit 1)
-	cd $(BUILD)/unit-$* && ./sim +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
+	@echo "unit $*: running"
+	cd $(BUILD)/unit-$* && ./sim +verilator+rand+reset+2 +verilator+seed+1 \
+	  +verilator+coverage+file+coverage.dat | tee run.log
 	@grep -q "TEST PASSED" $(BUILD)/unit-$*/run.log
 
 test-units:
+	@mkdir -p $(BUILD)
 	@pass=0; fail=0; \
 	for unit in $(UNITS); do \
 	  if $(MAKE) --no-print-directory unit-$$unit > $(BUILD)/unit-$$unit.log 2>&1; \
@@ -58,7 +87,7 @@ test-units:
 # Top-level testbench and case runs
 tb:
 	@mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(BUILD)/tb \
+	$(VERILATOR) $(TOP_FLAGS) --top-module tb_top -Mdir $(BUILD)/tb \
 	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(BUILD)/tb/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/tb/build.log; exit 1)
 
@@ -81,19 +110,28 @@ xcheck-job: xcheck
 	cd $(BUILD)/xcheck && vvp -n sim +image=$(CURDIR)/dv/tests/cases/$(XCHECK_CASE)/mem.hex \
 	  +desc=$(XCHECK_DESC) | tee job.log && grep -q "TEST PASSED" job.log
 
-# Proofs
-FORMAL_PROOFS := wf_fifo wf_cmd_queue wf_cmd_tok wf_tenc_ser wf_dma_rd wf_dma_wr wf_cmd_fence
+# Proofs, run FORMAL_JOBS at a time because each solver uses one core. The
+# longest proofs start first.
+FORMAL_PROOFS := wf_cmd_fence wf_dma_rd wf_tenc_ser wf_cmd_tok wf_dma_wr wf_cmd_queue wf_fifo
+FORMAL_JOBS ?= 2
 
 formal:
 	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.verdict
+	@echo $(FORMAL_PROOFS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} $(MAKE) --no-print-directory formal-{}
 	@pass=0; fail=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  echo "formal $$proof: running"; \
-	  if (cd dv/formal && sby -f --prefix $(BUILD)/formal/$$proof $$proof.sby) > $(BUILD)/formal/$$proof.log 2>&1; \
-	  then echo "formal $$proof: PASS"; pass=$$((pass+1)); \
-	  else echo "formal $$proof: FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$$proof.log | tail -8; fail=$$((fail+1)); fi; \
+	  if grep -qx PASS $(BUILD)/formal/$$proof.verdict 2> /dev/null; \
+	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+formal-%:
+	@echo "formal $*: running"
+	@if (cd dv/formal && sby -f --prefix $(BUILD)/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1; \
+	then echo "formal $*: PASS"; echo PASS > $(BUILD)/formal/$*.verdict; \
+	else echo "formal $*: FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$*.log | tail -8; \
+	  echo FAIL > $(BUILD)/formal/$*.verdict; fi
 
 clean:
 	rm -rf $(BUILD)
@@ -103,7 +141,7 @@ clean:
 targets:
 	@mkdir -p $(BUILD)/targets/tb
 	$(PYTHON) dv/targets.py --write-vlt $(BUILD)/targets/pe_toggle.vlt
-	$(VERILATOR) $(VFLAGS) --coverage-toggle --coverage-max-width 4096 --top-module tb_top \
+	$(VERILATOR) $(TOP_FLAGS) --coverage-toggle --coverage-max-width 4096 --top-module tb_top \
 	  -Mdir $(BUILD)/targets/tb $(BUILD)/targets/pe_toggle.vlt \
 	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(BUILD)/targets/tb/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/targets/tb/build.log; exit 1)
@@ -174,45 +212,43 @@ gate-top:
 	grep -v "$(PNR_TOP)_chk" dv/checkers/checkers.f > $(GATE)/checkers.f
 	printf '`verilator_config\nhier_block -module "$(PNR_TOP)"\n' > $(GATE)/gate.vlt
 	@echo "gate: building the top-level testbench"
-	$(VERILATOR) $(VFLAGS) --hierarchical --top-module tb_top -Mdir $(GATE)/tb $(GATE)/gate.vlt -f $(GATE)/sim.f \
+	$(VERILATOR) $(TOP_FLAGS) --hierarchical --top-module tb_top -Mdir $(GATE)/tb $(GATE)/gate.vlt -f $(GATE)/sim.f \
 	  $(GATE)/$(PNR_TOP).v -f $(GATE)/checkers.f -f dv/tb/tb.f -o sim > $(GATE)/tb/build.log 2>&1 \
 	  || (tail -30 $(GATE)/tb/build.log; exit 1)
 	$(PYTHON) dv/run_tests.py --sim $(GATE)/tb/sim --build $(GATE)/cases $(GATE_CASE)
 
 # Line, branch and cover point coverage over the CI list and the unit testbenches
-.PHONY: coverage coverage-tb
+.PHONY: coverage coverage-report
 COVERAGE := $(BUILD)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000
 COVERAGE_MIN := 90
 
-coverage-tb:
+tb-cov:
 	@mkdir -p $(COVERAGE)/tb
 	@echo "coverage: building the top-level testbench"
-	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_top -Mdir $(COVERAGE)/tb dv/coverage/coverage.vlt \
+	$(VERILATOR) $(TOP_FLAGS) $(COVERAGE_FLAGS) --top-module tb_top -Mdir $(COVERAGE)/tb dv/coverage/coverage.vlt \
 	  -f rtl/sim.f -f dv/checkers/checkers.f -f dv/tb/tb.f -o sim > $(COVERAGE)/tb/build.log 2>&1 \
 	  || (tail -30 $(COVERAGE)/tb/build.log; exit 1)
 
-coverage-unit-%:
-	@mkdir -p $(COVERAGE)/unit-$*
-	@echo "coverage: building unit $*"
-	$(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) --top-module tb_$* -Mdir $(COVERAGE)/unit-$* \
-	  dv/coverage/coverage.vlt -f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COVERAGE)/unit-$*/build.log 2>&1 \
-	  || (tail -30 $(COVERAGE)/unit-$*/build.log; exit 1)
-	@echo "coverage: running unit $*"
-	@rm -f $(COVERAGE)/unit-$*/coverage.dat
-	cd $(COVERAGE)/unit-$* && ./sim +verilator+rand+reset+2 +verilator+seed+1 \
-	  +verilator+coverage+file+coverage.dat > run.log 2>&1; \
-	  if grep -q "TEST PASSED" run.log; then echo "unit $*: PASS"; else echo "unit $*: FAIL"; fi
-
-# A failing test does not stop the target, and the report leaves its coverage out
-coverage: coverage-tb $(addprefix coverage-unit-,$(UNITS))
+# Run the case list on the instrumented build, which gives the same verdicts as
+# test-top and one coverage file per case
+test-top-cov: tb-cov
 	rm -rf $(COVERAGE)/cases/run
-	-WF_COVERAGE_SIM=$(COVERAGE)/tb/sim $(PYTHON) dv/run_tests.py --sim dv/coverage/sim_cov.sh \
+	WF_COVERAGE_SIM=$(COVERAGE)/tb/sim $(PYTHON) dv/run_tests.py --sim dv/coverage/sim_cov.sh \
 	  --build $(COVERAGE)/cases --list dv/tests/lists/ci.txt
+
+# Merge the files of the passing unit and case runs
+coverage-report:
 	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
 	  --cover-reasons dv/coverage/cover_reasons.txt --min $(COVERAGE_MIN) \
-	  --out $(COVERAGE)/report $(COVERAGE)/unit-*/coverage.dat \
+	  --out $(COVERAGE)/report $(BUILD)/unit-*/coverage.dat \
 	  $(COVERAGE)/cases/run/*/coverage.dat
+
+# A failing test does not stop the target, and the report leaves its coverage out
+coverage:
+	-$(MAKE) --no-print-directory test-units
+	-$(MAKE) --no-print-directory test-top-cov
+	$(MAKE) --no-print-directory coverage-report
 
 # Mutants: each row of dv/mutants/mutants.tsv applied to a copy and run against its test
 .PHONY: mutants

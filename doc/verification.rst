@@ -778,7 +778,8 @@ proof with::
    make formal BUILD=/your/build/folder
 
 The target prints one line per proof and fails if any proof fails or ends
-undecided. The logs and counterexample traces are placed in
+undecided. Every solver runs on one core, so the proofs run two at a time
+(``FORMAL_JOBS``), the longest first. The logs and counterexample traces are placed in
 ``$(BUILD)/formal/NAME_TASK``.
 
 ======================== ================ ============== ===============================
@@ -1007,6 +1008,12 @@ shares the job slots of make instead of running its own jobs.
 
    make coverage BUILD=<folder>
 
+The unit testbenches are always built with the counters, so ``make
+test-units`` writes one coverage file per unit beside its log. ``make
+test-top-cov`` runs the CI list on the instrumented top-level build and
+gives the same verdicts as ``make test-top``. ``make coverage`` runs these
+two and then ``make coverage-report``, which only merges the files, so the
+verdicts and the coverage come from the same runs.
 Every case runs through ``dv/coverage/sim_cov.sh``, which points the
 coverage file of the run into its own output folder. ``dv/coverage/report.py``
 leaves out the files of failing runs and has ``verilator_coverage`` merge
@@ -1093,11 +1100,12 @@ unit-NAME``, or a top-level case for a ``top:`` row). The repository tree is
 never changed. Before the rows, every named test is run once on an unchanged
 copy, and a test that fails there leaves its rows unjudged (``nobase``). Set
 ``MUTANT_BASELINE=0`` to skip this when the unit tests have just passed on
-the same tree, as CI does. Mutant builds compile the Verilator C++ with
-``-O0`` (``MUTANT_OPT``) because compile time dominates every row. Where
-``ccache`` is installed, every copy shares one compiler cache in
-``<dir>/mutants/ccache``, so a mutant recompiles only the generated files
-that its line changes. The target fails when fewer than 30 rows are live.
+the same tree, as CI does. A copy builds its unit testbench exactly as
+``make test-units`` does, with the C++ at ``-O0`` (``MUTANT_OPT``) and in
+fixed pieces of the generated code (``--output-groups 0``). Where ``ccache``
+is installed, the unit builds and every copy share one compiler cache in
+``<dir>/ccache``, so a mutant recompiles only the pieces that its line
+changes, and in CI the unit tests have already filled the cache. The target fails when fewer than 30 rows are live.
 
 A row is judged from the logs of its test.
 
@@ -1301,19 +1309,24 @@ crashes or ends undecided and a step that hits its time-out are all counted
 as failed, and so is a step that would start after the run has used 6,600 s
 (``CI_BUDGET``), so the run always ends inside the two hours that CI allows.
 
-=============== ==================== ======== ====================================
-Step            Command              Time-out Counts
-=============== ==================== ======== ====================================
-lint            ``make lint``        900 s    one check
-elab            ``make elab``        900 s    one check
-unit tests      ``make test-units``  1,800 s  one per unit testbench
-top tests       ``make test-top``    2,400 s  the runner's own counts
-model self-test ``selftest.py``      900 s    the self-test's own counts
-formal          ``make formal``      1,800 s  one per proof
-coverage        ``make coverage``    3,600 s  one check
-mutants         ``make mutants``     3,600 s  one per live row, and one more when
-                                              fewer than 30 rows are live
-=============== ==================== ======== ====================================
+=============== ======================== ======== ====================================
+Step            Command                  Time-out Counts
+=============== ======================== ======== ====================================
+lint            ``make lint``            900 s    one check
+elab            ``make elab``            900 s    one check
+unit tests      ``make test-units``      1,800 s  one per unit testbench
+top tests       ``make test-top-cov``    2,400 s  the runner's own counts
+model self-test ``selftest.py``          900 s    the self-test's own counts
+formal          ``make formal``          1,800 s  one per proof
+coverage        ``make coverage-report`` 600 s    one check
+mutants         ``make mutants``         3,600 s  one per live row, and one more when
+                                                  fewer than 30 rows are live
+=============== ======================== ======== ====================================
+
+The unit and top-level tests run on the instrumented builds, and the
+coverage step merges the files that those runs wrote, so CI builds each
+testbench once. Each step's line gives its wall time and the processor
+time of its commands.
 
 When the unit tests pass, the mutant step runs with ``MUTANT_BASELINE=0``,
 because its baseline would only repeat them.

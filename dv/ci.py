@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Run the CI checks and print one closing tally."""
 
+import glob
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -25,6 +27,7 @@ def run_step(name, cmd, timeout, env=None):
     log_path = os.path.join(BUILD, "ci", name.replace(" ", "_") + ".log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     start = time.time()
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
     try:
         with open(log_path, "w") as log:
             proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -33,6 +36,8 @@ def run_step(name, cmd, timeout, env=None):
     except subprocess.TimeoutExpired:
         status = "timeout"
     seconds = time.time() - start
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
     with open(log_path, errors="replace") as log:
         text = log.read()
     tally = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", text, re.M)
@@ -44,8 +49,8 @@ def run_step(name, cmd, timeout, env=None):
     else:
         passed, failed = (1, 0) if status == 0 else (0, 1)
     verdict = "PASS" if status == 0 and failed == 0 else f"FAIL ({status})"
-    print(f"   {verdict} in {seconds:.0f} s, {passed} passed, {failed} failed, log {log_path}",
-          flush=True)
+    print(f"   {verdict} in {seconds:.0f} s ({cpu:.0f} s of processor time), {passed} passed, "
+          f"{failed} failed, log {log_path}", flush=True)
     if verdict != "PASS":
         print("   last lines:")
         for line in text.splitlines()[-15:]:
@@ -67,17 +72,24 @@ def main():
             print(f"missing Python module: {module}")
             failed += 1
 
-    # Run lint, elaboration, tests, coverage, proofs and mutants in turn
+    # Drop coverage files of earlier runs, so the report reads only this run's
+    shutil.rmtree(os.path.join(BUILD, "coverage"), ignore_errors=True)
+    for path in glob.glob(os.path.join(BUILD, "unit-*", "coverage.dat")):
+        os.remove(path)
+
+    # Run lint, elaboration, tests, coverage, proofs and mutants in turn. The
+    # tests run on the instrumented builds, and the coverage step merges the
+    # files that those same runs wrote.
     start = time.time()
     make = ["make", f"BUILD={BUILD}"]
     steps = [
         ("lint", make + ["lint"], 900),
         ("elab", make + ["elab"], 900),
         ("unit tests", make + ["test-units"], 1800),
-        ("top tests", make + ["test-top"], 2400),
+        ("top tests", make + ["test-top-cov"], 2400),
         ("model self-test", [sys.executable, "dv/model/selftest.py"], 900),
         ("formal", make + ["formal"], 1800),
-        ("coverage", make + ["coverage"], 3600),
+        ("coverage", make + ["coverage-report"], 600),
         ("mutants", make + ["mutants"], 3600),
     ]
     units_passed = False
@@ -96,7 +108,9 @@ def main():
             units_passed = step_failed == 0
         passed += step_passed
         failed += step_failed
-    print(f"ci: {time.time() - start:.0f} s in all")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"ci: {time.time() - start:.0f} s in all, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s of processor time")
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

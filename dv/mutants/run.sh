@@ -13,24 +13,24 @@ opt=${MUTANT_OPT:--O0}
 baseline=${MUTANT_BASELINE:-1}
 want_rows=${MUTANT_ROWS:-30}
 
-# Share one compiler cache between the copies. Every copy builds the same
-# unchanged modules, so a mutant recompiles only the files its line changes.
+# Share the compiler cache of the unit and top-level builds. Every copy builds
+# the same unchanged modules with the same flags as make test-units, so a
+# mutant recompiles only the files its line changes. The base folder covers
+# the build folder and every copy inside it.
 if command -v ccache > /dev/null 2>&1; then
   export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
-  export CCACHE_BASEDIR=$build
+  export CCACHE_DIR=${CCACHE_DIR:-${BUILD:-$root/build}/ccache}
+  export CCACHE_BASEDIR=${BUILD:-$root/build}
   export CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
-# Copy the tree for one run. Mutant builds use $opt in place of the usual C++
-# optimization because compile time dominates and every run is short.
+# Copy the tree for one run
 make_copy() {
   local dir=$1
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$dir/"
-  sed -i "s/-CFLAGS -O1 /-CFLAGS $opt /" "$dir/Makefile"
 }
 
 # Run one test in a copy and print its verdict
@@ -40,13 +40,15 @@ run_test() {
   [ "$make_jobs" -ge 1 ] || make_jobs=1
   case $test in
     unit-*)
-      timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" > "$log" 2>&1
+      timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" \
+        UNIT_OPT="$opt" > "$log" 2>&1
       status=$?
       judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
       ;;
     top:*)
       local name=${test#top:}
-      timeout "$timeout" make -C "$dir" tb BUILD="$dir/build" JOBS="$make_jobs" > "$log" 2>&1
+      timeout "$timeout" make -C "$dir" tb BUILD="$dir/build" JOBS="$make_jobs" \
+        TOP_OPT="$opt" > "$log" 2>&1
       status=$?
       if [ $status -eq 0 ]; then
         timeout "$timeout" python3 "$dir/dv/run_tests.py" --sim "$dir/build/tb/sim" \
