@@ -1312,7 +1312,7 @@ as failed, and so is a step that would start after the run has used 6,600 s
 =============== ======================== ======== ====================================
 Step            Command                  Time-out Counts
 =============== ======================== ======== ====================================
-lint            ``make lint``            900 s    one check
+lint            ``make -j2 lint``        900 s    one check
 elab            ``make elab``            900 s    one check
 unit tests      ``make test-units``      1,800 s  one per unit testbench
 top tests       ``make test-top-cov``    2,400 s  the runner's own counts

@@ -83,7 +83,7 @@ def main():
     start = time.time()
     make = ["make", f"BUILD={BUILD}"]
     steps = [
-        ("lint", make + ["lint"], 900),
+        ("lint", make + ["-j2", "lint"], 900),
         ("elab", make + ["elab"], 900),
         ("unit tests", make + ["test-units"], 1800),
         ("top tests", make + ["test-top-cov"], 2400),

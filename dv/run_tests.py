@@ -127,8 +127,8 @@ def main():
     parser.add_argument("--checker", default=CHECKER, help="case checker script")
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds per test")
     parser.add_argument("--seed", type=int, default=1, help="seed unless a list entry sets one")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="tests run at once (default: one per CPU)")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="tests run at once (default: one per CPU it may use)")
     parser.add_argument("--plusarg", dest="plusargs", action="append", default=[],
                         help="plusarg given to every test, such as +max_cycles=100000")
     parser.add_argument("--no-generate", dest="generate", action="store_false",

@@ -78,14 +78,25 @@ coverage and the mutants, prints each step as it runs and ends with a line
 `N passed, N failed`. `.ci/run` installs the Debian and Python packages and
 calls it.
 
+CI runs the tests on the instrumented builds (`make test-units`,
+`make test-top-cov`) and then only merges their coverage files
+(`make coverage-report`), so every testbench is built once and the verdicts
+and the coverage come from the same runs. Unit testbenches are compiled at
+`-O0` and the top-level testbench at `-O1` (`UNIT_OPT`, `TOP_OPT`). Where
+`ccache` is installed, every Verilator build shares one cache in
+`BUILD/ccache`, and a mutant copy recompiles only the parts of its unit
+testbench that its line changes. Each CI step prints its wall time and the
+processor time of its commands.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys reads the synthesis build and fails on latches, loops, undriven or multiply driven nets and initial values |
-| `make test-units` | unit testbenches of every unit |
+| `make test-units` | unit testbenches of every unit, each built with coverage counters |
 | `make test-top` | top-level cases and random jobs of `dv/tests/lists/ci.txt` against the reference model |
+| `make test-top-cov` | the same list on the top-level testbench built with coverage counters |
 | `make formal` | SymbiYosys proofs of the FIFO, slot tokens, job queue, term serializer, DMA read and write bookkeeping and the store fence |
-| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests, and the cover points |
+| `make coverage` | `test-units` and `test-top-cov`, then `make coverage-report`, which merges their coverage files into line, branch and cover point figures |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv`, each against its test |
 | `make targets` | the customer's four targets on the regression list, with PE toggle counts, speedup and power figures |
 | `make xcheck`, `make xcheck-job` | Icarus run of the RTL from unknown state, checking the ports through reset and one job |
