@@ -1245,16 +1245,15 @@ equivalent by the sequential proofs above.
 Cost
 ~~~~
 
-With the compiler cache, two ``tb_cmd`` rows took 92 s of processor time
-together (``run.sh 3`` and ``run.sh 7`` after an earlier run had filled the
-cache), against about 99 s per row without it. 33 of the 48 compiles were
-cache hits, and the misses are the files of the mutated module and the
-precompiled header. The whole table of 36 rows, with its baseline runs and
-the two proofs, took 1,018 s of wall time with three rows at a time on an
-eight-core machine that was running other builds. From these parts, 30 rows with cold first builds of the seven
-testbenches take about 35 minutes of processor time, and the three ``eqy``
-proofs, which take 8 to 9 minutes each, add about 25, so the step needs
-about half an hour of wall time on two cores.
+The whole table ran in 1,245 s of processor time with the cache filled by
+``make test-units`` and no baseline runs, as in CI (``MUTANT_BASELINE=0``,
+one row at a time on two cores of a shared machine, 1,480 s of wall time).
+697 of 914 compiles were cache hits. A ``tb_cmd`` row took 16 to 55 s of
+wall time and a ``tb_dma`` row about 8 s. A ``tb_pe`` row took 165 to
+196 s, because Verilator alone needs about a minute for the PE array and
+the unoptimized simulation runs for about 40 s. The proof of row 19 took
+about four minutes and that of row 24 under one. The verdicts were those of
+the table above.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1339,17 +1338,40 @@ outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
 solvers are taken from the build machine, because Debian carries older
 versions of them.
 
-The whole of ``make ci`` has not been timed on two cores. Measure it with
-the command below on an otherwise idle machine.
+The whole of ``make ci`` has not been timed in one run, and not on two
+cores. Measure it with the command below on an otherwise idle machine.
 
 .. code-block:: sh
 
    taskset -c 0,1 make ci BUILD=<folder>
 
-From its parts it needs about 75 minutes of wall time on two cores, well
-above the aim of half an hour, and the limit of 6,600 s keeps it inside
-two hours. The largest parts are the two top-level builds (the plain one for
-the case list and the instrumented one for coverage, which took about 19
-minutes of processor time here), the mutant step and the store fence proof. Running the
-case list once on the instrumented build, for both the verdicts and the
-coverage, would save one of the two builds.
+Each step was timed alone on an eight-core machine that was running other
+builds, the tests and the mutants held to two cores with ``taskset``. Wall
+times there followed the load, so the table gives the processor time (user
+and system) of each step. The two-core figure is half of it plus the parts
+that use one core: the Verilator front end, the unit simulations and the
+store fence proof, which runs beside the other six.
+
+=============== ============== ============ ================
+Step            Before (CPU s) Now (CPU s)  Two cores (s)
+=============== ============== ============ ================
+lint            70             83           40
+elab            56             56           56
+unit tests      799            619          400
+top tests       508            723          400
+model self-test 10             10           10
+formal          361            361          190
+coverage        1,824          2            2
+mutants         not timed      1,245        650
+total                          3,099        1,750
+=============== ============== ============ ================
+
+The run now needs about 29 minutes on two cores, against about 67 before
+with the mutants at the half hour that their earlier figures gave. The
+coverage step no longer builds or runs anything, and the coverage of the
+shared runs was the same as before (line 2,702 of 2,704, branch 7,395 of
+7,482, 40 of 41 cover points). Over the seven units, skipping the C++
+optimizer saves more compile time than the slower simulations of ``tb_pe``
+and ``tb_tenc`` cost (about 40 s each against 5 s optimized), although for
+``tb_pe`` alone the two came out about even. The estimate leaves no margin for a slower machine, and
+the limit of 6,600 s still keeps the run inside two hours.
