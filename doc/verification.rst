@@ -1252,8 +1252,11 @@ one row at a time on two cores of a shared machine, 1,480 s of wall time).
 wall time and a ``tb_dma`` row about 8 s. A ``tb_pe`` row took 165 to
 196 s, because Verilator alone needs about a minute for the PE array and
 the unoptimized simulation runs for about 40 s. The proof of row 19 took
-about four minutes and that of row 24 under one. The verdicts were those of
-the table above.
+about four minutes and that of row 24 under one. That run was made before
+the new ``tb_cmd`` case and the proofs of rows 36 and 37 were added, so
+those three rows ended open there. Run again alone on the current tree with
+the same cache, rows 31, 36 and 37 took 27, 24 and 28 s of processor time
+and ended killed, equivalent and equivalent, about 45 s more than before.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1362,16 +1365,17 @@ top tests       508            723          400
 model self-test 10             10           10
 formal          361            361          190
 coverage        1,824          2            2
-mutants         not timed      1,245        650
-total                          3,099        1,750
+mutants         not timed      1,290        670
+total                          3,144        1,770
 =============== ============== ============ ================
 
-The run now needs about 29 minutes on two cores, against about 67 before
-with the mutants at the half hour that their earlier figures gave. The
-coverage step no longer builds or runs anything, and the coverage of the
-shared runs was the same as before (line 2,702 of 2,704, branch 7,395 of
-7,482, 40 of 41 cover points). Over the seven units, skipping the C++
+The run now needs about 30 minutes on two cores, against about 67 before,
+where the mutants are counted at the half hour that their earlier figures
+gave. The coverage step no longer builds or runs anything, and the coverage
+of the shared runs was the same as before (line 2,702 of 2,704, branch 7,395
+of 7,482, 40 of 41 cover points). Over the seven units, skipping the C++
 optimizer saves more compile time than the slower simulations of ``tb_pe``
 and ``tb_tenc`` cost (about 40 s each against 5 s optimized), although for
-``tb_pe`` alone the two came out about even. The estimate leaves no margin for a slower machine, and
-the limit of 6,600 s still keeps the run inside two hours.
+``tb_pe`` alone the two came out about even. The estimate leaves no margin
+for a slower machine, and the limit of 6,600 s still keeps the run inside
+two hours.

@@ -200,11 +200,10 @@ found by a probe or by reading the design.
   count a store in flight as complete makes it fire in `chain3_fence`, but
   faults that send a load before its store's first address are caught only
   by the output check.
-- CI runs lint, elaboration, the unit and top-level tests, the model
-  self-test, the proofs, coverage and the mutants. The whole `make ci` has
-  not been timed in one run. On eight cores shared with other builds, lint
-  took 127 s, elaboration 90 s, the unit tests 553 s, the top-level tests
-  332 s and coverage 606 s, and the mutant table 1,018 s with three rows at
-  a time. From
-  its parts the run needs about 75 minutes on two cores, above the aim of
-  half an hour.
+- The whole `make ci` has not been timed in one run, and not on two
+  cores. Timed step by step on a shared eight-core machine, with the tests
+  and mutants held to two cores, it took about 3,140 s of processor time
+  (unit tests 619 s, top-level tests 723 s, mutants about 1,290 s, proofs
+  361 s), which gives about 30 minutes on two cores. That meets the aim of
+  half an hour with no margin. The mutant figure adds rows 31, 36 and 37,
+  run alone, to a table run made before their test and proofs were added.
