@@ -1245,18 +1245,15 @@ equivalent by the sequential proofs above.
 Cost
 ~~~~
 
-The whole table ran in 1,245 s of processor time with the cache filled by
+The whole table ran in 1,373 s of processor time with the cache filled by
 ``make test-units`` and no baseline runs, as in CI (``MUTANT_BASELINE=0``,
-one row at a time on two cores of a shared machine, 1,480 s of wall time).
-697 of 914 compiles were cache hits. A ``tb_cmd`` row took 16 to 55 s of
-wall time and a ``tb_dma`` row about 8 s. A ``tb_pe`` row took 165 to
-196 s, because Verilator alone needs about a minute for the PE array and
-the unoptimized simulation runs for about 40 s. The proof of row 19 took
-about four minutes and that of row 24 under one. That run was made before
-the new ``tb_cmd`` case and the proofs of rows 36 and 37 were added, so
-those three rows ended open there. Run again alone on the current tree with
-the same cache, rows 31, 36 and 37 took 27, 24 and 28 s of processor time
-and ended killed, equivalent and equivalent, about 45 s more than before.
+one row at a time on two cores of a shared machine, 1,105 s of wall time).
+Every row was judged as in the table above. A ``tb_cmd`` row took about
+15 to 60 s of wall time and a ``tb_dma`` row about 10 s. A ``tb_pe`` row
+took two to three minutes, because Verilator alone needs about a minute for
+the PE array and the unoptimized simulation runs for about 40 s. The eqy
+proof of row 19 took about two and a half minutes with its test, and the
+other three proofs under a minute each.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1351,23 +1348,27 @@ cores. Measure it with the command below on an otherwise idle machine.
 Each step was timed alone on an eight-core machine that was running other
 builds, the tests and the mutants held to two cores with ``taskset``. Wall
 times there followed the load, so the table gives the processor time (user
-and system) of each step. The two-core figure is half of it plus the parts
-that use one core: the Verilator front end, the unit simulations and the
-store fence proof, which runs beside the other six.
+and system) of each step. The two-core figure is the wall time measured on
+two cores where one is given, and otherwise half the processor time plus
+the parts that use one core: the Verilator front end, the unit simulations
+and the store fence proof, which runs beside the other six.
 
 =============== ============== ============ ================
 Step            Before (CPU s) Now (CPU s)  Two cores (s)
 =============== ============== ============ ================
 lint            70             83           40
 elab            56             56           56
-unit tests      799            619          400
+unit tests      799            602          411 (measured)
 top tests       508            723          400
 model self-test 10             10           10
-formal          361            361          190
+formal          361            317          174 (measured)
 coverage        1,824          2            2
-mutants         not timed      1,290        670
-total                          3,144        1,770
+mutants         not timed      1,373        700
+total                          3,166        1,793
 =============== ============== ============ ================
+
+The mutant figure assumes two rows at a time, as ``make mutants`` runs by
+default. One row at a time took 1,105 s.
 
 The run now needs about 30 minutes on two cores, against about 67 before,
 where the mutants are counted at the half hour that their earlier figures

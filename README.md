@@ -202,8 +202,7 @@ found by a probe or by reading the design.
   by the output check.
 - The whole `make ci` has not been timed in one run, and not on two
   cores. Timed step by step on a shared eight-core machine, with the tests
-  and mutants held to two cores, it took about 3,140 s of processor time
-  (unit tests 619 s, top-level tests 723 s, mutants about 1,290 s, proofs
-  361 s), which gives about 30 minutes on two cores. That meets the aim of
-  half an hour with no margin. The mutant figure adds rows 31, 36 and 37,
-  run alone, to a table run made before their test and proofs were added.
+  and mutants held to two cores, it took 3,166 s of processor time (unit
+  tests 602 s, top-level tests 723 s, mutants 1,373 s, proofs 317 s), which
+  gives about 30 minutes on two cores. That meets the aim of half an hour
+  with no margin.
