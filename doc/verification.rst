@@ -836,7 +836,8 @@ proof with::
    make formal BUILD=/your/build/folder
 
 The target prints one line per proof and fails if any proof fails or ends
-undecided. The logs and counterexample traces are placed in
+undecided. Every solver runs on one core, so the proofs run two at a time
+(``FORMAL_JOBS``), the longest first. The logs and counterexample traces are placed in
 ``$(BUILD)/formal/NAME_TASK``.
 
 ======================== ================ ============== ===============================
@@ -1065,6 +1066,12 @@ shares the job slots of make instead of running its own jobs.
 
    make coverage BUILD=<folder>
 
+The unit testbenches are always built with the counters, so ``make
+test-units`` writes one coverage file per unit beside its log. ``make
+test-top-cov`` runs the CI list on the instrumented top-level build and
+gives the same verdicts as ``make test-top``. ``make coverage`` runs these
+two and then ``make coverage-report``, which only merges the files, so the
+verdicts and the coverage come from the same runs.
 Every case runs through ``dv/coverage/sim_cov.sh``, which points the
 coverage file of the run into its own output folder. ``dv/coverage/report.py``
 leaves out the files of failing runs and has ``verilator_coverage`` merge
@@ -1155,11 +1162,12 @@ unit-NAME``, or a top-level case for a ``top:`` row). The repository tree is
 never changed. Before the rows, every named test is run once on an unchanged
 copy, and a test that fails there leaves its rows unjudged (``nobase``). Set
 ``MUTANT_BASELINE=0`` to skip this when the unit tests have just passed on
-the same tree, as CI does. Mutant builds compile the Verilator C++ with
-``-O0`` (``MUTANT_OPT``) because compile time dominates every row. Where
-``ccache`` is installed, every copy shares one compiler cache in
-``<dir>/mutants/ccache``, so a mutant recompiles only the generated files
-that its line changes. The target fails when fewer than 30 rows are live.
+the same tree, as CI does. A copy builds its unit testbench exactly as
+``make test-units`` does, with the C++ at ``-O0`` (``MUTANT_OPT``) and in
+fixed pieces of the generated code (``--output-groups 0``). Where ``ccache``
+is installed, the unit builds and every copy share one compiler cache in
+``<dir>/ccache``, so a mutant recompiles only the pieces that its line
+changes, and in CI the unit tests have already filled the cache. The target fails when fewer than 30 rows are live.
 
 A row is judged from the logs of its test.
 
@@ -1299,16 +1307,15 @@ equivalent by the sequential proofs above.
 Cost
 ~~~~
 
-With the compiler cache, two ``tb_cmd`` rows took 92 s of processor time
-together (``run.sh 3`` and ``run.sh 7`` after an earlier run had filled the
-cache), against about 99 s per row without it. 33 of the 48 compiles were
-cache hits, and the misses are the files of the mutated module and the
-precompiled header. The whole table of 36 rows, with its baseline runs and
-the two proofs, took 1,018 s of wall time with three rows at a time on an
-eight-core machine that was running other builds. From these parts, 30 rows with cold first builds of the seven
-testbenches take about 35 minutes of processor time, and the three ``eqy``
-proofs, which take 8 to 9 minutes each, add about 25, so the step needs
-about half an hour of wall time on two cores.
+The whole table ran in 1,373 s of processor time with the cache filled by
+``make test-units`` and no baseline runs, as in CI (``MUTANT_BASELINE=0``,
+one row at a time on two cores of a shared machine, 1,105 s of wall time).
+Every row was judged as in the table above. A ``tb_cmd`` row took about
+15 to 60 s of wall time and a ``tb_dma`` row about 10 s. A ``tb_pe`` row
+took two to three minutes, because Verilator alone needs about a minute for
+the PE array and the unoptimized simulation runs for about 40 s. The eqy
+proof of row 19 took about two and a half minutes with its test, and the
+other three proofs under a minute each.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1363,19 +1370,24 @@ crashes or ends undecided and a step that hits its time-out are all counted
 as failed, and so is a step that would start after the run has used 6,600 s
 (``CI_BUDGET``), so the run always ends inside the two hours that CI allows.
 
-=============== ==================== ======== ====================================
-Step            Command              Time-out Counts
-=============== ==================== ======== ====================================
-lint            ``make lint``        900 s    one check
-elab            ``make elab``        900 s    one check
-unit tests      ``make test-units``  1,800 s  one per unit testbench
-top tests       ``make test-top``    2,400 s  the runner's own counts
-model self-test ``selftest.py``      900 s    the self-test's own counts
-formal          ``make formal``      1,800 s  one per proof
-coverage        ``make coverage``    3,600 s  one check
-mutants         ``make mutants``     3,600 s  one per live row, and one more when
-                                              fewer than 30 rows are live
-=============== ==================== ======== ====================================
+=============== ======================== ======== ====================================
+Step            Command                  Time-out Counts
+=============== ======================== ======== ====================================
+lint            ``make -j2 lint``        900 s    one check
+elab            ``make elab``            900 s    one check
+unit tests      ``make test-units``      1,800 s  one per unit testbench
+top tests       ``make test-top-cov``    2,400 s  the runner's own counts
+model self-test ``selftest.py``          900 s    the self-test's own counts
+formal          ``make formal``          1,800 s  one per proof
+coverage        ``make coverage-report`` 600 s    one check
+mutants         ``make mutants``         3,600 s  one per live row, and one more when
+                                                  fewer than 30 rows are live
+=============== ======================== ======== ====================================
+
+The unit and top-level tests run on the instrumented builds, and the
+coverage step merges the files that those runs wrote, so CI builds each
+testbench once. Each step's line gives its wall time and the processor
+time of its commands.
 
 When the unit tests pass, the mutant step runs with ``MUTANT_BASELINE=0``,
 because its baseline would only repeat them.
@@ -1388,17 +1400,45 @@ outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
 solvers are taken from the build machine, because Debian carries older
 versions of them.
 
-The whole of ``make ci`` has not been timed on two cores. Measure it with
-the command below on an otherwise idle machine.
+The whole of ``make ci`` has not been timed in one run, and not on two
+cores. Measure it with the command below on an otherwise idle machine.
 
 .. code-block:: sh
 
    taskset -c 0,1 make ci BUILD=<folder>
 
-From its parts it needs about 75 minutes of wall time on two cores, well
-above the aim of half an hour, and the limit of 6,600 s keeps it inside
-two hours. The largest parts are the two top-level builds (the plain one for
-the case list and the instrumented one for coverage, which took about 19
-minutes of processor time here), the mutant step and the store fence proof. Running the
-case list once on the instrumented build, for both the verdicts and the
-coverage, would save one of the two builds.
+Each step was timed alone on an eight-core machine that was running other
+builds, the tests and the mutants held to two cores with ``taskset``. Wall
+times there followed the load, so the table gives the processor time (user
+and system) of each step. The two-core figure is the wall time measured on
+two cores where one is given, and otherwise half the processor time plus
+the parts that use one core: the Verilator front end, the unit simulations
+and the store fence proof, which runs beside the other six.
+
+=============== ============== ============ ================
+Step            Before (CPU s) Now (CPU s)  Two cores (s)
+=============== ============== ============ ================
+lint            70             83           40
+elab            56             56           56
+unit tests      799            602          411 (measured)
+top tests       508            723          400
+model self-test 10             10           10
+formal          361            317          174 (measured)
+coverage        1,824          2            2
+mutants         not timed      1,373        700
+total                          3,166        1,793
+=============== ============== ============ ================
+
+The mutant figure assumes two rows at a time, as ``make mutants`` runs by
+default. One row at a time took 1,105 s.
+
+The run now needs about 30 minutes on two cores, against about 67 before,
+where the mutants are counted at the half hour that their earlier figures
+gave. The coverage step no longer builds or runs anything, and the coverage
+of the shared runs was the same as before (line 2,702 of 2,704, branch 7,395
+of 7,482, 40 of 41 cover points). Over the seven units, skipping the C++
+optimizer saves more compile time than the slower simulations of ``tb_pe``
+and ``tb_tenc`` cost (about 40 s each against 5 s optimized), although for
+``tb_pe`` alone the two came out about even. The estimate leaves no margin
+for a slower machine, and the limit of 6,600 s still keeps the run inside
+two hours.
