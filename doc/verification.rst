@@ -496,27 +496,55 @@ rules of its memory and host models and the bound checkers.
   never writes its status record. On a copy of the monitor, a word charged
   twice fails ``conv3x3_s1_pad1_int8`` and a word left uncharged fails
   ``chain3_fence``.
-* Every job's status records are in memory when JOBS_DONE counts the job.
-  The job checker (``wf_tb_job_chk.sv``) watches every APB read of
-  JOBS_DONE, and the APB host reads JOBS_DONE in the background whenever
-  the script has no access queued, so an advance is seen within 2 cycles.
-  A script access can wait one cycle behind such a read. The reads stop
-  around a reset, and from a ``wait_read`` until the command after it has
-  run, so that command's access starts at the next edge. For each job counted, the checker takes the next job
-  of ``jobs.txt`` and reads the job's records from the memory model. Each
-  of the 32 bytes must have an OKAY response from before the read, to a
-  write made after the record was last checked, and CODE, STEPS, STEPPING
-  and PAIRS must equal the model's, with TOTAL above 0. A count beyond the
-  model's jobs fails, and so does a run that ends with jobs unchecked.
-  IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, so the
-  check also covers the moment of the job interrupt. A copy of the memory
-  model that applied the record data 30 cycles after its OKAY response
-  failed ``conv3x3_s1_pad1_int8`` and ``gesture_stream``, and so did a copy
-  of ``conv3x3_s1_pad1_int8`` whose script let the radar port overwrite
-  STEPPING. A copy that held every record's response for 200 cycles passed
-  both cases, because the block counts the job only after the response. No
-  fault has yet made the check report a record without its OKAY response.
+* Every job's status records are in memory, each with its OKAY response,
+  by the cycle in which JOBS_DONE counts the job. The job checker
+  (``wf_tb_job_chk.sv``) watches every APB read of JOBS_DONE, and the APB
+  host reads JOBS_DONE in the background whenever the script has no access
+  queued, so the reads are 2 cycles apart. A script access can wait one
+  cycle behind such a read, and it puts 4 or 5 cycles between two reads of
+  JOBS_DONE. The reads stop around a reset, and from a ``wait_read`` until
+  the command after it has run, so that command's access starts at the next
+  edge. For each job counted, the checker takes the next job of
+  ``jobs.txt`` and reads the job's records from the memory model. Each of
+  the 32 bytes must have an OKAY response to a write made after the record
+  was last checked, and CODE, STEPS, STEPPING and PAIRS must equal the
+  model's, with TOTAL above 0. A count beyond the model's jobs fails, and so
+  does a run that ends with jobs unchecked.
+* The OKAY responses are checked to the cycle. JOBS_DONE changes exactly
+  ``irq_job`` (3) cycles after the B handshake of the last status record of
+  the job, so every OKAY must come at least 3 cycles before the read that
+  shows the job. When that read follows the previous read of JOBS_DONE
+  within 3 cycles, it comes at most 2 cycles after the change, and a record
+  answered in or after the cycle of the change fails in whichever cycle the
+  read lands. A job counted by a read that follows a longer gap is checked
+  by the same rule but can pass with its last OKAY up to 2 cycles late, and
+  the checker gives the number of such jobs in its closing line.
+* ``irq`` rises with the job count. The checker follows IRQ_ENABLE.JOB and
+  the writes that clear IRQ_STATUS.JOB. While the job interrupt is enabled,
+  a read that shows a new count needs ``irq`` high in the same cycle, unless
+  IRQ_STATUS.JOB was cleared or the enable was written since the previous
+  read. IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, and
+  ``irq`` follows the enabled bits, so no slack is allowed. With the job
+  interrupt masked, only the record checks apply.
 * The power checks of ``wf_pwr_chk.sv`` described below.
+
+A copy of the memory model that applied the record data 30 cycles after its
+OKAY response failed ``conv3x3_s1_pad1_int8`` and ``gesture_stream``, and so
+did a copy of ``conv3x3_s1_pad1_int8`` whose script let the radar port
+overwrite STEPPING. A copy that held every record's response for 200 cycles
+passed both cases, because the block counts the job only after the
+response. A copy that dated every OKAY response 3 cycles after its B
+handshake, which is the cycle in which the new count can first be read,
+fails ``conv3x3_s1_pad1_int8`` with "status word 000018e0 has its OKAY at
+cycle 1588, after cycle 1586". The earlier rule, an OKAY from before the
+read, passed that copy, because the read came in cycle 1589.
+Over the CI list, that copy fails 39 of the 41 runs on the record timing.
+It passes ``desc_errors``, which completes no job, and ``random_1``, whose
+one job is counted by a read after a script access. The earlier rule
+failed 27 runs of that copy and passed 14. On the block as it stands, the
+record timing holds in all 208 jobs of the CI list, 27 of them counted
+after a longer gap, but ``irq`` rises one cycle after the count, so the
+``irq`` check fails 24 of the 41 runs (see Known issues in the readme).
 
 Case list
 ~~~~~~~~~

@@ -260,9 +260,12 @@ module tb_top;
       .penable(penable),
       .pwrite (pwrite),
       .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
       .prdata (prdata),
       .pready (pready),
-      .pslverr(pslverr)
+      .pslverr(pslverr),
+      .irq    (irq)
   );
 
   wf_tb_script u_script (

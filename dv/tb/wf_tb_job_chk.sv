@@ -9,15 +9,27 @@ module wf_tb_job_chk (
     input logic          penable,
     input logic          pwrite,
     input logic   [11:0] paddr,
+    input logic   [31:0] pwdata,
+    input logic   [ 3:0] pstrb,
     input logic   [31:0] prdata,
     input logic          pready,
-    input logic          pslverr
+    input logic          pslverr,
+    input logic          irq
 );
 
   `include "wf_regs.vh"
 
   localparam int StatusOffsetWords = 4;
   localparam int MaxAdvance = 16;
+
+  // JOBS_DONE and IRQ_STATUS.JOB change exactly this many cycles after the B
+  // handshake of the last status record of a job (irq_job)
+  localparam int IrqJob = 3;
+
+  // A read more than this many cycles after the previous one can come IrqJob or
+  // more cycles after the change, and then a record answered in the cycle of
+  // the change still passes, so such jobs are counted apart
+  localparam int ExactGap = IrqJob;
 
   typedef struct {
     logic [31:0] code;
@@ -37,6 +49,13 @@ module wf_tb_job_chk (
   int next_job = 0;
   logic [31:0] jobs_done = 0;
   longint used[logic [28:0]];
+
+  // Port view of the job interrupt
+  logic irq_enable_job = 0;
+  longint enable_changed = -1;
+  longint job_cleared = -1;
+  longint last_read = -1;
+  int late_jobs = 0;
   int error_count = 0;
   string first_error = "";
   longint first_cycle = 0;
@@ -83,10 +102,17 @@ module wf_tb_job_chk (
     return jobs.size();
   endfunction
 
-  // Check every record of the next completed job in the memory as it is now
+  // Check every record of the next completed job in the memory as it is now.
+  // Every OKAY must come at least IrqJob cycles before the read that shows the
+  // job, because the count changes exactly that long after the last record's
+  // response. A record answered in or after the cycle the count changes then
+  // fails whenever the read follows the previous one within ExactGap cycles.
   function automatic void check_job(input logic [31:0] value);
     job_t job;
     int bad = 0;
+    longint latest = -1;
+    longint deadline;
+    deadline = cycle - IrqJob;
     if (next_job >= jobs.size()) begin
       report($sformatf("JOBS_DONE reads %0d, but the model completes only %0d jobs", value,
                        jobs.size()));
@@ -108,10 +134,14 @@ module wf_tb_job_chk (
         longint okay;
         okay = tb_top.u_mem.answered_at(base + 29'(k));
         words[k] = tb_top.u_mem.peek(base + 29'(k));
-        if (okay < 0 || okay >= cycle ||
-            (used.exists(base + 29'(k)) && okay <= used[base + 29'(k)])) begin
+        if (okay > latest) latest = okay;
+        if (okay < 0 || (used.exists(base + 29'(k)) && okay <= used[base + 29'(k)])) begin
           report($sformatf("%s: status word %08h has no OKAY response yet", where,
                            32'(base + 29'(k)) << 3));
+          bad++;
+        end else if (okay > deadline) begin
+          report($sformatf("%s: status word %08h has its OKAY at cycle %0d, after cycle %0d",
+                           where, 32'(base + 29'(k)) << 3, okay, deadline));
           bad++;
         end
         used[base+29'(k)] = cycle;
@@ -130,37 +160,69 @@ module wf_tb_job_chk (
     end
     if (bad == 0)
       tb_top.u_script.note($sformatf(
-                           "job %08h of %0d layers: status records in memory at JOBS_DONE %0d",
+                           "job %08h of %0d layers: status records in memory at JOBS_DONE %0d, last OKAY at cycle %0d",
                            job.desc,
                            job.count,
-                           value
+                           value,
+                           latest
                            ));
   endfunction
 
   // Give the completed jobs checked so far against those the model expects
   function automatic string summary();
-    return $sformatf("%0d of %0d completed jobs checked at JOBS_DONE", next_job, jobs.size());
+    return $sformatf("%0d of %0d completed jobs checked at JOBS_DONE, %0d of them more than %0d cycles after the previous read",
+                     next_job, jobs.size(), late_jobs, ExactGap);
   endfunction
 
   function automatic bit all_seen();
     return next_job == jobs.size();
   endfunction
 
-  // JOBS_DONE restarts from 0 at reset
-  always @(negedge rst_n) jobs_done = 0;
+  // Forget the port view at reset, where JOBS_DONE and IRQ_ENABLE return to 0
+  always @(negedge rst_n) begin
+    jobs_done = 0;
+    irq_enable_job = 0;
+    enable_changed = cycle;
+  end
 
-  // Watch every completed read of JOBS_DONE, the background reads of the APB host included
+  // Watch every completed read of JOBS_DONE, the background reads of the APB host included,
+  // and the writes that can lower the job interrupt
   always @(posedge clk) begin
-    if (rst_n && psel && penable && pready && !pwrite && !pslverr && paddr == REG_JOBS_DONE &&
-        prdata != jobs_done) begin
-      logic [31:0] advance;
-      advance = prdata - jobs_done;
-      if (advance > MaxAdvance) begin
-        report($sformatf("JOBS_DONE went from %0d to %0d", jobs_done, prdata));
-      end else begin
-        for (int i = 0; i < int'(advance); i++) check_job(jobs_done + 32'(i) + 1);
+    logic apb_done;
+    apb_done = rst_n && psel && penable && pready && !pslverr;
+
+    // Track the job enable and the clears of the job bit
+    if (apb_done && pwrite && paddr == REG_IRQ_ENABLE && pstrb[0]) begin
+      if (irq_enable_job != pwdata[IRQ_JOB_DONE_BIT]) enable_changed = cycle;
+      irq_enable_job = pwdata[IRQ_JOB_DONE_BIT];
+    end
+    if (apb_done && pwrite && paddr == REG_IRQ_STATUS && pstrb[0] && pwdata[IRQ_JOB_DONE_BIT])
+      job_cleared = cycle;
+
+    if (apb_done && !pwrite && paddr == REG_JOBS_DONE) begin
+      if (prdata != jobs_done) begin
+        logic [31:0] advance;
+        advance = prdata - jobs_done;
+        if (last_read < 0 || cycle - last_read > ExactGap) late_jobs += int'(advance);
+
+        // Require irq with the count when nothing since the last read could have lowered it,
+        // because IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances
+        if (irq_enable_job && !irq && last_read >= 0 && enable_changed < last_read &&
+            job_cleared < last_read)
+          report($sformatf(
+                 "JOBS_DONE reads %0d with irq low, the job interrupt enabled and IRQ_STATUS.JOB not cleared since cycle %0d",
+                 prdata,
+                 last_read
+                 ));
+
+        if (advance > MaxAdvance) begin
+          report($sformatf("JOBS_DONE went from %0d to %0d", jobs_done, prdata));
+        end else begin
+          for (int i = 0; i < int'(advance); i++) check_job(jobs_done + 32'(i) + 1);
+        end
+        jobs_done = prdata;
       end
-      jobs_done = prdata;
+      last_read = cycle;
     end
   end
 

@@ -127,7 +127,7 @@ seeds, so they count only towards bit-exact output.
 | Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points; 41 of 41 on a later run of the top-level CI list alone | `make coverage` |
 | Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
-| Random jobs | 200 of 200 seeds pass with the status records checked at every job count (regression list), 6 in CI | `make test-top` |
+| Random jobs | 200 of 200 seeds passed with the status records checked at every job count (regression list, not rerun since the job check became exact to the cycle). Of the 6 seeds in CI, all meet the record timing and 3 (`random_4`, `random_10`, `random_14`) fail on the late `irq` | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
@@ -173,9 +173,22 @@ found by a probe or by reading the design.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
-- The top-level testbench reads JOBS_DONE through APB every second cycle
-  and checks the status records of each job it counts. A record that gets
-  its OKAY response one cycle after the count advances can therefore pass.
+- `irq` rises one cycle after IRQ_STATUS.JOB is set and JOBS_DONE
+  advances, although the specification keeps it high exactly while an
+  enabled IRQ_STATUS bit is set. In `chain3_fence` the last status record
+  is answered in cycle 12952, a read of IRQ_STATUS returns 1 with
+  IRQ_ENABLE at 0xF and `irq` still low in cycle 12955, and `irq` rises in
+  cycle 12956. The top-level job checker fails a run whenever a read shows
+  a new JOBS_DONE with `irq` low, which fails 24 of the 41 runs of the CI
+  list. No other check fails in those runs.
+- The top-level job checker needs every status record's OKAY response at
+  least 3 cycles (`irq_job`) before the JOBS_DONE read that counts its job.
+  That is exact when the read follows the previous one within 3 cycles.
+  Script accesses put 4 or 5 cycles between the background reads, and the
+  reads stop from a `wait_read` to the next command and around a reset, so
+  a job counted after such a gap can pass with its last OKAY in or after
+  the cycle of the count change. In the CI list 27 of 208 jobs were counted
+  after such a gap, 24 of them in `push_at_start`.
 - A status record already on the write channel when an earlier layer's
   error arrives is still written. Its job does not complete.
 - A fully connected layer whose OUT_W field is not 1 never counts completed
