@@ -522,7 +522,7 @@ rules of its memory and host models and the bound checkers.
 * ``irq`` rises with the job count. The checker follows IRQ_ENABLE.JOB and
   the writes that clear IRQ_STATUS.JOB. While the job interrupt is enabled,
   a read that shows a new count needs ``irq`` high in the same cycle, unless
-  IRQ_STATUS.JOB was cleared or the enable was written since the previous
+  IRQ_STATUS.JOB was cleared or the enable changed since the previous
   read. IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, and
   ``irq`` follows the enabled bits, so no slack is allowed. With the job
   interrupt masked, only the record checks apply.
