@@ -182,7 +182,7 @@ The target runs the stock ORFS flow up to ``finish`` with ``syn/config.mk``
 and ``syn/constraint.sdc`` in ``BUILD/pnr`` and then runs
 ``make pnr-check``. ``PNR_TOP`` names another unit and ``PNR_CORES`` sets
 ``NUM_CORES`` (4 by default). The floorplan is sized from a core utilization
-of 45 % with a square core and a placement density of 0.60. ORFS repairs
+of 35 % with a square core and a placement density of 0.55. ORFS repairs
 setup with a margin of 0.1 ns and hold with a margin of 0.2 ns at both
 corners.
 
@@ -301,40 +301,52 @@ histogram alone is 13,560 cells and 159,598 um2 in each of the 64 PEs.
 PE layout
 ~~~~~~~~~
 
-The PE layout was run with ``make pnr`` with four cores on a shared
-machine. Synthesis gives 17,490 cells, 726 of them flops, in 208,605 um2,
-and the floorplan a die of 716 x 716 um. Placement, clock tree synthesis
-(12 hold buffers) and global routing completed. After global routing, with
-parasitics estimated from the global routes, the report of the flow shows:
+The PE layout passes ``make pnr``. It was run with four cores on a machine
+shared with other builds, and took about 2 hours 50 minutes, of which
+detailed routing took 2 hours 13 minutes. Synthesis gives 17,490 cells, 726
+of them flops. The floorplan gives a die of 650,128 um2 (about 806 um on a
+side) with a core of 591,527 um2. The final report of the flow, with
+parasitics extracted from the routing, shows:
 
 ================================ ==========================================
 Figure                           Value
 ================================ ==========================================
-worst setup slack, both corners  0.12 ns (``arr_acc_s4`` to
-                                 ``pe_drain_next``)
-worst hold slack, both corners   0.21 ns
-setup and hold violations        none
-antenna violations               none after one repair diode
+standard cells after repair      16,558 (1,129 timing repair buffers, 3
+                                 antenna diodes), 196,770 um2, 33.3 % of
+                                 the core
+router DRC violations            0 (``5_route_drc.rpt``)
+worst setup slack, slow corner   +0.56 ns (``arr_acc_s4`` to
+                                 ``pe_drain_next[59]``), TNS 0
+worst hold slack, fast corner    +0.19 ns (``tree_sum_s3[31]`` to
+                                 itself), TNS 0
+setup and hold violations        none at either corner
+clock frequency the flow reports 83.75 MHz
 ================================ ==========================================
 
-The machine was loaded far beyond its eight cores during the run, and
-global routing took 38 minutes, most of it in pin access. Detailed routing
-did not complete in the time available, so ``make pnr-check`` has no final
-report to read and the layout has not passed. A second attempt resumed
-detailed routing from the global route with six cores. Its first optimization
-iteration still had about 13,000 violations at 60% of the design, and it
-was stopped there. You can resume the run in the same build folder, where ORFS
-starts again from the global route.
+Detailed routing started with 15,918 violations, mostly Metal2 spacing and
+shorts, and reached zero in its eighth iteration. One antenna diode was
+added after that and the changed nets were routed again. Two earlier
+attempts at 45 % utilization and a density of 0.60 did not finish detailed
+routing in the time available (about 13,000 violations in the first
+optimization iteration), so the floorplan was loosened.
+
+Only the PE has been laid out. The command processor, the DMA, the
+scratchpad with its macros, the operand fetch, the term encoder, the
+post-processor and the register block have not been through ``make pnr``,
+so the block as a whole has not passed layout.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-With ``GATE_NETLIST`` set to the synthesized netlist of the PE layout build
-(``1_2_yosys.v``), ``make gate`` passed. The reset test ended with
-``pe_clk_en`` low and no unknown output bit, and ``conv3x3_s1_pad1_int8``
-passed against the reference model. The same testbench also passed
-``conv_int16`` and ``dense_worst``. The routed netlist ``6_final.v`` has not
-been simulated, because the layout did not finish.
+``make gate`` passed on the routed netlist of the PE layout
+(``6_final.v``). The reset test ended with ``pe_clk_en`` low and no unknown
+output bit, and ``conv3x3_s1_pad1_int8`` passed against the reference model
+with the routed netlist in all 64 positions of the array. The netlist was
+simulated without delays, so these runs check the function of the layout
+and not its timing, which the final report of the flow covers. With
+``GATE_NETLIST`` set to the synthesized netlist (``1_2_yosys.v``) of an
+earlier build, the same testbench also passed ``conv_int16`` and
+``dense_worst``.
 
 Known violations
 ~~~~~~~~~~~~~~~~

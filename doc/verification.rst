@@ -543,8 +543,9 @@ It passes ``desc_errors``, which completes no job, and ``random_1``, whose
 one job is counted by a read after a script access. The earlier rule
 failed 27 runs of that copy and passed 14. On the block as it stands, the
 record timing holds in all 208 jobs of the CI list, 27 of them counted
-after a longer gap, but ``irq`` rises one cycle after the count, so the
-``irq`` check fails 24 of the 41 runs (see Known issues in the readme).
+after a longer gap. The ``irq`` check found the port rising one cycle
+after the count, in 24 of the 41 runs. The register block now registers
+``irq`` from the next status and enable, and the CI list passes.
 
 Case list
 ~~~~~~~~~

@@ -139,15 +139,21 @@ module wf_regs (
   assign irq_events[IRQ_ABORT_DONE_BIT] = cmd_ev_abort_done;
   assign irq_events[IRQ_PUSH_ERR_BIT]   = cmd_push_err;
 
+  wire [IRQ_W-1:0] irq_status_next = (irq_status & ~irq_clear) | irq_events;
+  wire [IRQ_W-1:0] irq_enable_next = (wr_irq_enable && pstrb[0]) ? pwdata[IRQ_W-1:0] : irq_enable;
+
+  // Register the interrupt from the next status and enable
+  // The port then changes in the same cycle as IRQ_STATUS and IRQ_ENABLE,
+  // and still comes straight from a flop.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status <= {IRQ_W{1'b0}};
       irq_enable <= {IRQ_W{1'b0}};
       irq        <= 1'b0;
     end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_events;
-      if (wr_irq_enable && pstrb[0]) irq_enable <= pwdata[IRQ_W-1:0];
-      irq <= |(irq_status & irq_enable);
+      irq_status <= irq_status_next;
+      irq_enable <= irq_enable_next;
+      irq        <= |(irq_status_next & irq_enable_next);
     end
   end
 

@@ -56,7 +56,9 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.1
 
 # Floorplan of a unit layout. The core stays above 100 um on a side for the
-# power ring.
-export CORE_UTILIZATION = 45
+# power ring. Utilization and density are kept low because the PE's
+# histogram logic crowds Metal2, and at 45% and 0.60 its detailed routing
+# did not converge in the time of two runs.
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.55

@@ -124,18 +124,20 @@ seeds, so they count only towards bit-exact output.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line and branch coverage of the RTL | 99.9% of lines, 98.8% of branches, 40 of 41 cover points; 41 of 41 on a later run of the top-level CI list alone | `make coverage` |
+| Line and branch coverage of the RTL | 99.9% of lines, 98.9% of branches, 41 of 41 cover points | `make coverage` |
 | Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 of 200 seeds passed with the status records checked at every job count (regression list, not rerun since the job check became exact to the cycle). Of the 6 seeds in CI, all meet the record timing and 3 (`random_4`, `random_10`, `random_14`) fail on the late `irq` | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
+| Layout of the PE (`wf_pe`), the only unit laid out | no router DRC violation, worst setup +0.56 ns and hold +0.19 ns over the slow and fast corners | `make pnr` |
+| Routed PE netlist | leaves reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with it in all 64 positions | `make gate` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
 frontend and every module kept (`make synth`): 1,583,182 cells, 112,120 flops, 21.3 mm2 of standard cells and 3.2 mm2 of SRAM macros. The worst setup slack at the slow corner is +3.370 ns both as synthesized and with nets above fanout 32 buffered, and hold fails only at SRAM address pins (-0.166 ns). See
 `doc/implementation.rst` for the figures of each unit.
 
-This is not a release. The layout has not been signed off and the DMA stall
-target is missed, as listed below.
+This is not a release. A release passes `make pnr`, and only the PE has
+been laid out. The DMA stall target is also missed, as listed below.
 
 ## Known issues
 
@@ -151,13 +153,14 @@ found by a probe or by reading the design.
   TOTAL). The model does not delay a step whose operand reads come late,
   follows the weight chunk rules back over two chunks only, and its
   DMA_WAIT is above the design's on most layers.
-- The layout has not passed. `make pnr` lays out the PE alone (17,490
-  cells), because the other units do not shrink with the array and keep any
-  reduced block above 150,000 cells. Two attempts reached detailed routing;
-  after global routing the worst setup slack was +0.12 ns and hold +0.21 ns
-  at both corners, but detailed routing did not finish DRC-clean in the
-  time available (the second attempt stopped with about 13,000 violations in its first optimization iteration). `make pnr-check` has no final report to read,
-  and the routed netlist has not been simulated.
+- The block as a whole has not passed layout. `make pnr` lays out one unit
+  at a time, and only the PE has been laid out. It passes, but the command
+  processor, the DMA, the scratchpad with its macros, the operand fetch,
+  the term encoder, the post-processor and the register block have not
+  been through the flow. The larger of them (43,699 to 175,708 cells as
+  synthesized) need several hours of routing each at the rate the PE
+  routed. The PE passed on its third attempt, after the core utilization
+  was lowered from 45% to 35% and the placement density from 0.60 to 0.55.
 - Hold fails before placement at SRAM address pins of the DMA buffers
   (-0.166 ns) and the scratchpad weight banks (-0.128 ns), left to the
   flow's hold repair after clock tree synthesis. The whole block has only
@@ -168,19 +171,10 @@ found by a probe or by reading the design.
   `doc/implementation.rst`); the histogram was not.
 - Verilator folds the cover points of a generate loop into one point, so
   combinations of operation and precision, kernel sizes, paddings and error
-  codes are not measured apart. The whole `make coverage` has not been run
-  since `push_at_start` joined the CI list.
+  codes are not measured apart.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
-- `irq` rises one cycle after IRQ_STATUS.JOB is set and JOBS_DONE
-  advances, although the specification keeps it high exactly while an
-  enabled IRQ_STATUS bit is set. In `chain3_fence` the last status record
-  is answered in cycle 12952, a read of IRQ_STATUS returns 1 with
-  IRQ_ENABLE at 0xF and `irq` still low in cycle 12955, and `irq` rises in
-  cycle 12956. The top-level job checker fails a run whenever a read shows
-  a new JOBS_DONE with `irq` low, which fails 24 of the 41 runs of the CI
-  list. No other check fails in those runs.
 - The top-level job checker needs every status record's OKAY response at
   least 3 cycles (`irq_job`) before the JOBS_DONE read that counts its job.
   That is exact when the read follows the previous one within 3 cycles.
@@ -206,9 +200,8 @@ found by a probe or by reading the design.
   count a store in flight as complete makes it fire in `chain3_fence`, but
   faults that send a load before its store's first address are caught only
   by the output check.
-- The whole `make ci` has not been timed in one run, and not on two
-  cores. Timed step by step on a shared eight-core machine, with the tests
-  and mutants held to two cores, it took 3,166 s of processor time (unit
-  tests 602 s, top-level tests 723 s, mutants 1,373 s, proofs 317 s), which
-  gives about 30 minutes on two cores. That meets the aim of half an hour
-  with no margin.
+- CI has not been timed on two cores. `.ci/run` from a fresh clone with an
+  empty HOME took 26 minutes on an eight-core machine while a layout ran
+  beside it, with `make ci` at 1,555 s and 3,433 s of processor time (218
+  passed, 0 failed). From that processor time it needs about 29 minutes on
+  two cores, just inside the aim of half an hour.
