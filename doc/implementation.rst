@@ -166,8 +166,8 @@ Layout
 The whole design, at 1.58 million cells, is far above what the flow can lay
 out in an hour, so the layout is done unit by unit, and the unit that is
 laid out is the PE (``wf_pe``). It is the tile that makes up the array and
-is repeated 64 times, and at 17,490 cells it is well below the 30,000 cells
-that the flow routes in about an hour on eight cores. A smaller array chosen
+is repeated 64 times, and at 17,490 cells it is small enough to route in
+one run of a few hours. A smaller array chosen
 by a define was not used, because the command processor, the DMA, the
 operand fetch and the post-processor do not shrink with the array and keep
 the block above 150,000 cells.
