@@ -113,13 +113,15 @@ targets ORFS with the IHP SG13G2 PDK.
 The target figures were measured at AXI latency 40 with 20% random
 backpressure on every channel, by the make target named beside them, on the
 regression list. The script finds no layer records for the 200 random
-seeds, so they count only towards bit-exact output.
+seeds, so they count only towards bit-exact output, and it reports the
+TOTAL of `push_at_start` without comparing it, because that case places
+its pushes by a sweep of delays rather than by the model.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
-| Bit-exact output | every test | 259 of 259 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
-| Per-layer cycles against the model | 3% | met: 155 of 155 layers within 3%, worst 2.1% (`corner_min_values` layer 0.2) | `make targets` |
-| DMA stalls on conv layers | 5% | missed: 81 of 132 conv layers over, 3.4% of all conv cycles | `make targets` |
+| Bit-exact output | every test | 260 of 260 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
+| Per-layer cycles against the model | 3% | met: 155 of 155 layers within 3%, worst 1.7% (`gesture_stream` layer 2.4) | `make targets` |
+| DMA stalls on conv layers | 5% | missed: 177 of 276 conv layers over, 4.0% of all conv cycles (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
 | Check | Figure | Target |
@@ -144,7 +146,7 @@ been laid out. The DMA stall target is also missed, as listed below.
 Each line is a missed target, a failing or missing check, or a weakness
 found by a probe or by reading the design.
 
-- DMA stalls miss the 5% target. The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.4% and conv2 0.4%), but the 12x12 layers of the error and abort cases wait 5.9% to 6.6%, `masks_r6` up to 6.0%, and single-layer cases whose first load no compute can hide wait 15% to 17% (`conv3x3_s2_pad1_int8` 16.2%). The pointwise layer pw4 of the gesture stream waits 8.3% to 8.7%, and the chained 1x1 layers of `chain6_1x1` about 70%. These figures are from `make targets` on the regression list without its random seeds.
+- DMA stalls miss the 5% target. The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.4% and conv2 0.4%), but the 12x12 layers of the error and abort cases wait 5.9% to 6.6%, `masks_r6` up to 6.0%, and single-layer cases whose first load no compute can hide wait 15% to 17% (`conv3x3_s2_pad1_int8` 16.2%). The pointwise layer pw4 of the gesture stream waits 8.3% to 8.7%, and the chained 1x1 layers of `chain6_1x1` about 70%. These figures are from `make targets` on the regression list. The case `push_at_start`, which times pushes to job starts, adds 144 small single-layer jobs, 96 of them over 5%.
 - Per-layer cycles meet the 3% target, but the model still departs from
   the design where the specification leaves the timing open (verification
   guide, Where the model is not exact). With every memory flag high, the
