@@ -203,7 +203,7 @@ found by a probe or by reading the design.
   faults that send a load before its store's first address are caught only
   by the output check.
 - CI has not been timed on two cores. `.ci/run` from a fresh clone with an
-  empty HOME took 26 minutes on an eight-core machine while a layout ran
-  beside it, with `make ci` at 1,555 s and 3,433 s of processor time (218
-  passed, 0 failed). From that processor time it needs about 29 minutes on
-  two cores, just inside the aim of half an hour.
+  empty HOME took 22 minutes on an eight-core machine while `make targets`
+  ran beside it, with `make ci` at 1,308 s and 3,224 s of processor time
+  (218 passed, 0 failed). From that processor time it needs about 27
+  minutes on two cores, just inside the aim of half an hour.
