@@ -13,17 +13,13 @@ opt=${MUTANT_OPT:--O0}
 baseline=${MUTANT_BASELINE:-1}
 want_rows=${MUTANT_ROWS:-30}
 
-# Share the compiler cache of the unit and top-level builds. Every copy builds
-# the same unchanged modules with the same flags as make test-units, so a
-# mutant recompiles only the files its line changes. The base folder covers
-# the build folder and every copy inside it.
-if command -v ccache > /dev/null 2>&1; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-${BUILD:-$root/build}/ccache}
-  export CCACHE_BASEDIR=${BUILD:-$root/build}
-  export CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-fi
+# Point every copy at the compiler cache of the unit and top-level builds.
+# The Makefile sets the other cache options. Every copy builds the same
+# unchanged modules with the same flags as make test-units, so a mutant
+# recompiles only the files its line changes. The base folder covers the
+# build folder and every copy inside it.
+export CCACHE_DIR=${CCACHE_DIR:-${BUILD:-$root/build}/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-${BUILD:-$root/build}}
 
 # Copy the tree for one run
 make_copy() {
@@ -183,7 +179,7 @@ start=$SECONDS
 mkdir -p "$build" "$proofs"
 rm -rf "$build/base"
 mkdir -p "$build/base"
-echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt${OBJCACHE:+ with ccache}," \
+echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt$(command -v ccache > /dev/null && echo " with ccache")," \
   "time-out ${timeout}s"
 
 # Check that every test passes on the real tree first. This also fills the
