@@ -17,14 +17,15 @@ module wf_sram_sp (
 
   parameter integer DEPTH = 512;
   parameter integer ADDR_W = 9;
+  parameter integer WIDTH = SPAD_WORD_W;
 
   input wire clk;
   input wire men;
   input wire wen;
   input wire ren;
   input wire [ADDR_W-1:0] addr;
-  input wire [SPAD_WORD_W-1:0] din;
-  output wire [SPAD_WORD_W-1:0] dout;
+  input wire [WIDTH-1:0] din;
+  output wire [WIDTH-1:0] dout;
 
 `ifdef WF_ASIC
   localparam [SPAD_WORD_W-1:0] SRAM_ALL_BITS = {SPAD_WORD_W{1'b1}};
@@ -102,7 +103,7 @@ module wf_sram_sp (
   wf_sram_model #(
       .DEPTH (DEPTH),
       .ADDR_W(ADDR_W),
-      .WIDTH (SPAD_WORD_W)
+      .WIDTH (WIDTH)
   ) u_model (
       .clk (clk),
       .men (men),
