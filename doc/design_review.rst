@@ -177,3 +177,16 @@ and the test or run that covers it.
        waits for every earlier store. The limit is stated in the
        specification.
      - case ``chain3_fence`` (fence values, no overlap claimed)
+   * - C2
+     - INT16 outputs were specified and modelled at two cycles per pixel,
+       so layers whose passes wait for the drain were predicted up to 12%
+       too long. Measured at the top level, the post-processor takes one
+       INT16 pixel per cycle: 1,024 pixels of a 1x1 layer at Lmin in 1,024
+       cycles, with no bank write refused while operand reads took every
+       other bank cycle.
+     - Medium
+     - None in the RTL. The specification and the cycle model give one
+       pixel per cycle at either output precision.
+     - case ``out16_drain_1x1`` (TOTAL and POST_WAIT against the model in
+       ``make targets``); ``unit-post`` (one pixel per cycle on full
+       passes)

@@ -575,19 +575,19 @@ Performance model
 The reference model predicts each layer's TOTAL, STEPPING, DMA_WAIT and
 POST_WAIT cycles from the actual operands. Steps last L cycles as above and
 run back to back. The post-processor handles one pixel of 8 channels per
-cycle (two cycles with OUT16), so a pass needs as many cycles as it has valid
-convolution outputs (before pooling). The
-array holds the last step of a pass until the post-processor has taken every
-earlier pass, and a held last step starts ``held_start`` cycles after the
-acknowledge. The post-processor takes the first pixel of a pass in the
-first cycle its drain is valid, except in the cycle right after an
-acknowledge. DMA traffic is modelled as bursts of up to 16 beats
-with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
-latency, and the ready rate of the memory. A stored layer keeps the write
-channel ahead only if each row tile computes for at least as long as its
-output words take on the AXI bus, ``ST_W x OUT_WPP x T_stored / r`` cycles at a
-ready rate of ``r`` words per cycle, and otherwise DMA_WAIT grows by the
-difference.
+cycle at either output precision, because the two words of an INT16 pixel go
+to two banks in the same cycle. A pass therefore needs as many cycles as it
+has valid convolution outputs (before pooling). The array holds the last
+step of a pass until the post-processor has taken every earlier pass, and a
+held last step starts ``held_start`` cycles after the acknowledge. The
+post-processor takes the first pixel of a pass in the first cycle its drain
+is valid, except in the cycle right after an acknowledge. DMA traffic is
+modelled as bursts of up to 16 beats with at most 8 read and 8 write bursts
+outstanding, 40 cycles of memory latency, and the ready rate of the memory.
+A stored layer keeps the write channel ahead only if each row tile computes
+for at least as long as its output words take on the AXI bus, ``ST_W x
+OUT_WPP x T_stored / r`` cycles at a ready rate of ``r`` words per cycle,
+and otherwise DMA_WAIT grows by the difference.
 
 The latencies below are counted from the register stages of the design. A
 latency of N cycles from event A to event B means that B is visible at the

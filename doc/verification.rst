@@ -121,8 +121,8 @@ level of transactions: loads, bursts, steps, chunks, passes and store rows.
   segment k + 2 waits for the release of segment k's slot.
 * Steps run back to back. A pass reaches the post-processor ``drain``
   cycles after its last cycle, and the post-processor takes one pixel per
-  cycle (two with OUT16) from that cycle on, except in the cycle right
-  after an acknowledge. It acknowledges the pass ``post_ack`` after the
+  cycle at either output precision from that cycle on, except in the cycle
+  right after an acknowledge. It acknowledges the pass ``post_ack`` after the
   last pixel, and the last step of the next pass is held until
   ``held_start`` after that acknowledge. A pass without pixels takes one
   cycle, and a fill that it carries sets the slot token ``empty_fill``
@@ -276,18 +276,10 @@ cycles. The departures below remain. Each is an open question on the
 specification, and the model keeps the specification's reading rather than
 a value taken from the design. Cycles count from the JOB_PUSH access phase.
 
-* Stores of OUT16 outputs are early, and the stores of the layer after them
-  are late. In ``corner_min_values`` at ``axi 40 100`` the six store bursts
-  of layer 0.1 (a16w16o16, 12 beats) are addressed 5 to 10 cycles before
-  the model's time (the first at 904, the model gives 911), while those of
-  its INT8 layer 0.0 are within 3 cycles. The bursts of layer 0.2 come 2 to
-  7 cycles after the model's time (the first at 1394 against 1387), and the
-  input load of layer 0.2, which waits for slot 0, is addressed at 1123
-  against 1121. Layer 0.1 is 7 cycles shorter than the model and layer 0.2
-  11 cycles longer (2.4%). The specification gives the OUT16 drain as two
-  cycles per pixel and no other OUT16 latency, and the reads of layer 0.2
-  follow steps of four activation planes, whose read chain the model takes
-  from the specification's text.
+* In ``corner_min_values`` at ``axi 40 100`` layer 0.1 (a16w16o16) is 5
+  cycles longer than the model, and layers 0.0 and 0.2 are within 1 cycle.
+  The reads of layer 0.2 follow steps of four activation planes, whose read
+  chain the model takes from the specification's text.
 * The model does not delay a step when its operand read chain comes later
   than ``read_step`` before the step's start. It only moves the read, and so
   the slot release, to that bound. With steps shorter than the reads of
@@ -602,6 +594,8 @@ toggle_zero50, toggle_dense  generated, the same map 50% zero and dense
 fc_limit_chunks              generated, 768 input chunks
 fc_eight_segments            fully connected, 14,424 weight words in eight
                              segments
+out16_drain_1x1              INT16 outputs of a 1x1 layer whose passes wait
+                             for the drain (C2)
 ============================ ==============================================
 
 Random jobs

@@ -437,6 +437,20 @@ def r8_store_bound_1x1():
     return single_job(c, [layer])
 
 
+@case("out16_drain_1x1")
+def out16_drain_1x1():
+    c = Case("out16_drain_1x1", 149)
+
+    # One-term operands keep a pass at 12 cycles, so the drain of its 16 INT16 pixels sets
+    # the pace
+    powers = np.array([0, 1, -1, 2, -4, 8, -16, 32, -64, -128])
+    inputs = c.rng.choice(powers, size=(16, 16, 16))
+    weights = c.rng.choice(powers, size=(32, 1, 1, 16))
+    layer = make_layer(c, 16, 16, 16, 32, k=1, pad=0, out16=True, inputs=inputs,
+                       weights=weights)
+    return single_job(c, [layer])
+
+
 def toggle_pair(name, dense):
     c = Case(name, 121)
     rng = np.random.default_rng(1210)

@@ -227,7 +227,6 @@ class Unit:
     pixels: int
     pass_end: bool
     last: int = 0
-    out16: bool = False
     reads: list = field(default_factory=list)
     release: list = field(default_factory=list)
     cascade_from: int = -1
@@ -398,7 +397,7 @@ class JobModel:
 
     def _new_unit(self, m, duration, pixels, pass_end, last):
         layer = self.layers[m][0]
-        unit = Unit(len(self.units), m, duration, pixels, pass_end, last, layer.out16)
+        unit = Unit(len(self.units), m, duration, pixels, pass_end, last)
         unit.first_step = self.step_count
         if layer.op == OP_DWCONV:
             unit.planes = 2 if layer.act16 else 1
@@ -914,7 +913,7 @@ class JobModel:
             # Post-process the finished pass
             if unit.pass_end:
                 drain_valid = unit.end - 1 + lat.drain
-                cycles = max(1, unit.pixels * (2 if unit.out16 else 1))
+                cycles = max(1, unit.pixels)
                 post_begin = max(drain_valid, self.post_free)
 
                 # Skip the cycle right after an acknowledge

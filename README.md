@@ -149,12 +149,9 @@ found by a probe or by reading the design.
 - DMA stalls miss the 5% target. The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.4% and conv2 0.4%), but the 12x12 layers of the error and abort cases wait 5.9% to 6.6%, `masks_r6` up to 6.0%, and single-layer cases whose first load no compute can hide wait 15% to 17% (`conv3x3_s2_pad1_int8` 16.2%). The pointwise layer pw4 of the gesture stream waits 8.3% to 8.7%, and the chained 1x1 layers of `chain6_1x1` about 70%. These figures are from `make targets` on the regression list. The case `push_at_start`, which times pushes to job starts, adds 144 small single-layer jobs, 96 of them over 5%.
 - Per-layer cycles meet the 3% target, but the model still departs from
   the design where the specification leaves the timing open (verification
-  guide, Where the model is not exact). With every memory flag high, the
-  OUT16 layer of `corner_min_values` stores 5 to 10 cycles earlier than the
-  model, and the layer after it stores 2 to 7 cycles later (+2.4% on its
-  TOTAL). The model does not delay a step whose operand reads come late,
-  follows the weight chunk rules back over two chunks only, and its
-  DMA_WAIT is above the design's on most layers.
+  guide, Where the model is not exact). The model does not delay a step
+  whose operand reads come late, follows the weight chunk rules back over
+  two chunks only, and its DMA_WAIT is above the design's on most layers.
 - The block as a whole has not passed layout. `make pnr` lays out one unit
   at a time, and only the PE has been laid out. It passes, but the command
   processor, the DMA, the scratchpad with its macros, the operand fetch,
@@ -189,10 +186,6 @@ found by a probe or by reading the design.
   error arrives is still written. Its job does not complete.
 - A fully connected layer whose OUT_W field is not 1 never counts completed
   rows, so its store waits for the full output slot.
-- INT16 outputs drain at about two cycles per pixel at the top level,
-  although the post-processor sustains one pixel per cycle in its unit
-  testbench. The cause is thought to be bank acceptance and is not
-  confirmed.
 - The term encoder starts a last step one cycle after the post-processor's
   drain acknowledge, which costs one cycle per held pass.
 - The post-processor lanes run on gated clocks. Their hold margin (0.123 ns)
