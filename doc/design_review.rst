@@ -177,6 +177,22 @@ and the test or run that covers it.
        waits for every earlier store. The limit is stated in the
        specification.
      - case ``chain3_fence`` (fence values, no overlap claimed)
+   * - C1
+     - A fully connected pass carried the OUT_W of the layer context, and the
+       post-processor ends a row only at a column block that reaches that
+       width. A fully connected layer whose context OUT_W was not 1 would
+       never count its completed row, so its store would wait for the whole
+       slot.
+     - Low
+     - The pass record carries the width that the walk uses, which is 1 for
+       a fully connected layer. The pass of its last group completes its one
+       row, and the store reads it once the slot is full, as it reads the
+       last row of any tile. The descriptor check already gives these layers
+       OUT_W 1, so no descriptor could reach the fault.
+     - case ``fc_rows_stored`` (a map of width 6 into two fully connected
+       layers, one with INT16 outputs in five groups); bound assertion
+       ``a_rows_counted`` (every stored tile released with all its rows
+       counted) in every top-level case
    * - C2
      - INT16 outputs were specified and modelled at two cycles per pixel,
        so layers whose passes wait for the drain were predicted up to 12%

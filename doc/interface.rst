@@ -498,6 +498,11 @@ segments (segment ``k`` holds weight words ``2048 k`` to ``2048 k + 2047``
 and goes to the slot after the one of segment ``k - 1``), and stores OUT_WPP
 words.
 
+A fully connected layer stores like every other layer. Its output is one
+row of one pixel (OUT_W and OUT_H are 1), the pass of its last filter group
+completes that row, and because the row is also the last row of its tile,
+the store reads it once the output slot is full.
+
 With CASOUT a layer keeps its whole output map in OUT_A, and the next layer
 (which must have CASIN, IN_A equal to that slot, and one row tile) reads it
 from there. Neither the map nor its SoC address is written or read.

@@ -594,6 +594,9 @@ toggle_zero50, toggle_dense  generated, the same map 50% zero and dense
 fc_limit_chunks              generated, 768 input chunks
 fc_eight_segments            fully connected, 14,424 weight words in eight
                              segments
+fc_rows_stored               a map of width 6 into two fully connected
+                             layers, the first with INT16 outputs in five
+                             groups (C1)
 out16_drain_1x1              INT16 outputs of a 1x1 layer whose passes wait
                              for the drain (C2)
 ============================ ==============================================

@@ -336,6 +336,8 @@ module wf_opf_walk (
   assign walk_cmd_pop = walk_done || ((walk_state != WALK_IDLE) && cmd_flush && walk_cmd_valid);
 
   // Build the pass record without its parameter words
+  // The record carries the walked width rather than the context's, so the
+  // post-processor ends a fully connected row on the width the walk used.
   reg [OPF_INFO_NPASS-1:0] walk_pass_r;
   always @(*) begin
     walk_pass_r = {OPF_INFO_NPASS{1'b0}};
@@ -349,7 +351,7 @@ module wf_opf_walk (
         walk_cmd[CCMD_CTX_LSB+LCTX_OUT_WPP_LSB+:LCTX_OUT_WPP_W];
     walk_pass_r[PASS_OUT_RW_LSB+:PASS_OUT_RW_W] =
         walk_cmd[CCMD_CTX_LSB+LCTX_OUT_RW_LSB+:LCTX_OUT_RW_W];
-    walk_pass_r[PASS_OUT_W_LSB+:PASS_OUT_W_W] = cmd_out_w;
+    walk_pass_r[PASS_OUT_W_LSB+:PASS_OUT_W_W] = walk_out_w;
     walk_pass_r[PASS_OUT_H_LSB+:PASS_OUT_H_W] = walk_cmd[CCMD_CTX_LSB+LCTX_OUT_H_LSB+:LCTX_OUT_H_W];
     walk_pass_r[PASS_OUT_C_LSB+:PASS_OUT_C_W] = cmd_out_c;
     walk_pass_r[PASS_Y_LSB+:PASS_Y_W] = walk_yp;

@@ -593,6 +593,24 @@ def fc_limit_chunks():
     return single_job(c, [layer])
 
 
+@case("fc_rows_stored")
+def fc_rows_stored():
+    c = Case("fc_rows_stored", 148)
+
+    # A conv map of width 6 feeds two fully connected layers, the first with INT16 outputs
+    # in several groups, so every store must see its one row counted before its release
+    conv = make_layer(c, 6, 6, 8, 8, relu=True)
+    vector = run_layer(conv, read_back(c, conv)).reshape(-1)
+    first = make_layer(c, 1, 1, vector.size, 40, op=OP_FC, out16=True, inputs=vector,
+                       place_input=False, in_addr=conv.out_addr)
+    first.in_a, first.out_a = 1, 3
+    hidden = chain_inputs(first, vector).reshape(-1)
+    second = make_layer(c, 1, 1, hidden.size, 24, op=OP_FC, act16=True, inputs=hidden,
+                        place_input=False, in_addr=first.out_addr)
+    assert conv.out_w == 6 and first.out_w == 1 and first.out_wpp == 10
+    return single_job(c, [conv, first, second])
+
+
 @case("fc_eight_segments")
 def fc_eight_segments():
     c = Case("fc_eight_segments", 133)

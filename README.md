@@ -184,8 +184,6 @@ found by a probe or by reading the design.
   after such a gap, 24 of them in `push_at_start`.
 - A status record already on the write channel when an earlier layer's
   error arrives is still written. Its job does not complete.
-- A fully connected layer whose OUT_W field is not 1 never counts completed
-  rows, so its store waits for the full output slot.
 - The term encoder starts a last step one cycle after the post-processor's
   drain acknowledge, which costs one cycle per held pass.
 - The post-processor lanes run on gated clocks. Their hold margin (0.123 ns)
