@@ -206,3 +206,16 @@ and the test or run that covers it.
      - case ``out16_drain_1x1`` (TOTAL and POST_WAIT against the model in
        ``make targets``); ``unit-post`` (one pixel per cycle on full
        passes)
+   * - C3
+     - When the status record of a layer gets an error response after the
+       record of a later layer has left the status queue, the later record
+       is still written with CODE 0, although its job never completes. The
+       specification did not say what software then sees.
+     - Medium
+     - Specified: the later record is written in full, JOBS_DONE and
+       IRQ_STATUS.JOB count neither job, ERR_INFO names the failing layer,
+       and IRQ_STATUS.ERROR is set once the drain has finished. A record
+       still in the queue is discarded.
+     - case ``record_error_in_flight`` (IRQ_STATUS, ERR_INFO, JOBS_DONE and
+       the later record in memory read by the script, both records by the
+       checker)

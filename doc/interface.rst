@@ -561,8 +561,33 @@ engine, token and counter, discards the queued jobs, writes ERR_INFO and
 sets IRQ_STATUS.ERROR.
 
 A status record is written only for a layer before the recorded error. A
-record already on the write channel when an earlier layer's error arrives
-is still written, but its job does not complete.
+record that is still in the status queue when the error is recorded is
+discarded, but a record that has already left the queue for the write
+engine is still written.
+
+Records are addressed in layer order and only after every store response
+of their layer, so the one error of an earlier layer that can arrive after
+a later record has left the queue is an error response to the earlier
+layer's own status record. After the error drain you then see the
+following:
+
+=============================== ==============================================
+Item                            Value
+=============================== ==============================================
+record of the failing layer     whatever the memory kept of a write that got
+                                an error response
+record of the later layer       written in full with OKAY responses: CODE 0
+                                and its counters, as for a completed layer
+JOBS_DONE                       not incremented for the failing job, for the
+                                job of the later layer or for any later job
+ERR_INFO                        CODE 0x02, and LAYER and JOB of the failing
+                                layer
+IRQ_STATUS                      ERROR set once the drain has finished, JOB
+                                not set by either job
+=============================== ==============================================
+
+A record with CODE 0 therefore does not show that its job completed. Only
+JOBS_DONE and IRQ_STATUS.JOB do.
 
 Writing CTRL.ABORT stops issuing at once, retires every outstanding burst,
 clears all engine state including layers in progress, discards the queued

@@ -417,6 +417,8 @@ Command                      Action
 ``axi <lat> <pct> <seed>``   memory latency, ready percentage, random seed
 ``apb_wr <addr> <data>``     APB write
 ``apb_rd <addr> <exp> <m>``  APB read, fails if ``(read & m) != exp``
+``mem_rd <addr> <exp> <m>``  memory model word at byte address ``addr``,
+                             fails if ``(word & m) != exp`` (64-bit)
 ``push <desc> <count>``      write JOB_ADDR, then JOB_PUSH
 ``wait_irq <cycles>``        wait for ``irq`` high, fail at the watchdog
 ``wait_idle <cycles>``       poll STATUS until BUSY and DRAIN are 0
@@ -599,6 +601,9 @@ fc_rows_stored               a map of width 6 into two fully connected
                              groups (C1)
 out16_drain_1x1              INT16 outputs of a 1x1 layer whose passes wait
                              for the drain (C2)
+record_error_in_flight       an error response to one job's status record
+                             after the next job's record has left the
+                             queue (C3)
 ============================ ==============================================
 
 Random jobs

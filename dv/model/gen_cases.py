@@ -743,6 +743,39 @@ def axi_err_random_r2():
     return c
 
 
+@case("record_error_in_flight")
+def record_error_in_flight():
+    c = Case("record_error_in_flight", 147)
+
+    # Job 0 stores a long layer and job 1 a short one, so the record of job 1 is addressed
+    # before the error response to the record of job 0 comes back
+    first = make_layer(c, 8, 8, 16, 16, t=8, relu=True)
+    second = make_layer(c, 2, 2, 8, 8, k=1, pad=0)
+    second.in_a, second.in_b, second.out_a, second.out_b = 1, 0, 3, 2
+    failing = c.add_job([first])
+    later = c.add_job([second])
+    c.finish()
+
+    # Both layers compute and store, but no job completes
+    c.jobs_done = 0
+    c.completed = []
+    c.err_info = 0x02 | failing["number"] << 24
+    record = later["desc_addr"] + 32
+    expected = later["records"][0]
+    c.standard_start(axi_seed=c.seed)
+    c.line(f"wr_err {failing['desc_addr'] + 32:x} {failing['desc_addr'] + 64:x}")
+    c.push(failing)
+    c.push(later)
+    c.wait_irq(0x2, err_info=c.err_info)
+    c.line(f"# the record of job {later['number']} is in memory with CODE 0")
+    c.line(f"mem_rd {record:x} 0 ffffffff")
+    c.line(f"mem_rd {record + 8:x} {expected['stepping']:x} ffffffff")
+    c.line(f"mem_rd {record + 16:x} {expected['steps'] << 32:x} ffffffff00000000")
+    c.line(f"mem_rd {record + 24:x} {expected['pairs']:x} ffffffffffffffff")
+    c.finish_script(jobs_done=0)
+    return c
+
+
 @case("push_refused")
 def push_refused():
     c = Case("push_refused", 143)

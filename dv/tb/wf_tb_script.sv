@@ -201,6 +201,23 @@ module wf_tb_script (
     else note($sformatf("APB read %03h = %08h", addr, data));
   endtask
 
+  // Check a word of the memory model as software would read it now
+  function automatic void check_memory(input logic [31:0] addr, input logic [63:0] expected,
+                                       input logic [63:0] mask);
+    logic [63:0] data;
+    data = tb_top.u_mem.read_word(addr);
+    if ((data & mask) !== (expected & mask))
+      error($sformatf(
+            "memory %08h = %016h, expected %016h under mask %016h", addr, data, expected, mask));
+    else note($sformatf("memory %08h = %016h", addr, data));
+  endfunction
+
+  function automatic logic [63:0] hex64(input string text);
+    logic [63:0] value = 0;
+    if ($sscanf(text, "%h", value) != 1) error($sformatf("bad hex number '%s'", text));
+    return value;
+  endfunction
+
   // Present a read in the cycle in which reset releases and check that it is held
   task automatic read_at_reset(input logic [11:0] addr, input logic [31:0] expected,
                                input logic [31:0] mask);
@@ -286,7 +303,7 @@ module wf_tb_script (
       "clear_err", "end": return 0;
       "mem", "wait_irq", "wait_idle", "cycles", "reset", "apb_rd_err", "dump": return 1;
       "apb_wr", "apb_wr_err", "push", "rd_err", "wr_err", "wait_read": return 2;
-      "axi", "apb_rd", "apb_at_reset": return 3;
+      "axi", "apb_rd", "apb_at_reset", "mem_rd": return 3;
       "radar": return 4;
       default: return -1;
     endcase
@@ -326,6 +343,7 @@ module wf_tb_script (
       apb_write(12'(hex(words[1])), hex(words[2]), count > 3 ? 4'(hex(words[3])) : 4'hF, 0);
       "apb_wr_err": apb_write(12'(hex(words[1])), hex(words[2]), 4'hF, 1);
       "apb_rd": check_read(12'(hex(words[1])), hex(words[2]), hex(words[3]));
+      "mem_rd": check_memory(hex(words[1]), hex64(words[2]), hex64(words[3]));
       "apb_rd_err": begin
         logic [31:0] data;
         apb_read(12'(hex(words[1])), data, 1);

@@ -182,8 +182,6 @@ found by a probe or by reading the design.
   a job counted after such a gap can pass with its last OKAY in or after
   the cycle of the count change. In the CI list 27 of 208 jobs were counted
   after such a gap, 24 of them in `push_at_start`.
-- A status record already on the write channel when an earlier layer's
-  error arrives is still written. Its job does not complete.
 - The term encoder starts a last step one cycle after the post-processor's
   drain acknowledge, which costs one cycle per held pass.
 - The post-processor lanes run on gated clocks. Their hold margin (0.123 ns)
