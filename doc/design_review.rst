@@ -219,3 +219,14 @@ and the test or run that covers it.
      - case ``record_error_in_flight`` (IRQ_STATUS, ERR_INFO, JOBS_DONE and
        the later record in memory read by the script, both records by the
        checker)
+   * - C4
+     - ``make targets`` judged DMA_WAIT only as a total, so the known issue
+       could not say whether the first load or the later waits miss the 5%
+       target.
+     - Low
+     - The testbench splits each layer's DMA_WAIT at its first step
+       (``stall.log``), and ``make targets`` prints both parts beside the
+       total and counts the layers over the limit in each part. The target
+       itself is unchanged.
+     - ``make targets`` (DMA stall figures in the verification guide,
+       Results)

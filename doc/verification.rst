@@ -448,6 +448,9 @@ Log             One line per
 ``power.log``   status record of a layer: cycle, descriptor address, and running
                 totals of gated PE-cycles, sleeping activation macro-cycles and
                 sleeping weight macro-cycles
+``stall.log``   status record of a layer as it is queued: cycle, descriptor
+                address, and in decimal DMA_WAIT and its parts before and
+                after the layer's first step
 ``axi.log``     AXI handshake, only with the plusarg ``+axi_trace``: cycle,
                 channel (AR, R, AW, W or B), then the address and ARLEN or AWLEN,
                 RLAST or BRESP
@@ -785,6 +788,17 @@ DMA stalls         5%     DMA_WAIT over TOTAL on conv layers, without dw
 PE toggles         60%    register toggles on ``toggle_zero50`` over those on
                           ``toggle_dense``
 ================== ====== ===================================================
+
+The DMA stall target is judged on the whole of DMA_WAIT, but the script
+also splits it at the layer's first step, as the testbench monitor
+``wf_cmd_stat_mon`` writes it to ``stall.log``. The part before the first
+step is the wait for the layer's first input row and weights, including a
+first load held by its slot or its fence, and the part after it covers
+later rows, weight tiles and output slots. The layer table
+gives both parts as shares of TOTAL, and the target line gives the share of
+all conv cycles in each part and counts the layers over the limit whose
+part before or after the first step exceeds the limit on its own. A split
+is used only when its total equals DMA_WAIT in the status record.
 
 A register is a signal that is the target of a nonblocking assignment in
 ``wf_pe.v``, ``wf_hist.v`` or ``wf_addtree.v``. The script finds them in

@@ -118,6 +118,20 @@ def case_condition(case_dir):
     return None, None
 
 
+def read_stalls(out_dir):
+    """Return {descriptor: [(DMA_WAIT, before, after), ...]} from stall.log in record order."""
+    stalls = {}
+    path = os.path.join(out_dir, "stall.log")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 5:
+                    stalls.setdefault(int(fields[1], 16), []).append(
+                        tuple(int(f) for f in fields[2:]))
+    return stalls
+
+
 def status_records(case_dir, out_dir):
     """Pair every expected layer record with the status words the design wrote."""
     with open(os.path.join(case_dir, "expect.json")) as handle:
@@ -127,6 +141,7 @@ def status_records(case_dir, out_dir):
     if os.path.exists(write_path):
         for _, addr, data, _ in check_case.read_writes(write_path):
             observed.setdefault(addr & ~7, []).append(data)
+    stalls = read_stalls(out_dir)
     seen = {}
     layers = []
     for record in expect["layers"]:
@@ -137,6 +152,7 @@ def status_records(case_dir, out_dir):
         layer = {"label": f"{record['job']}.{record['layer']}", "shape": record["shape"],
                  "model": record["total"], "model_dma_wait": record["dma_wait"],
                  "total": None, "dma_wait": None, "stepping": None, "steps": None,
+                 "wait_before": None, "wait_after": None,
                  "estimate": record.get("speedup_estimate"),
                  "utilization": record.get("lane_utilization"),
                  "tolerance": expect.get("total_tolerance")}
@@ -145,6 +161,11 @@ def status_records(case_dir, out_dir):
             layer["stepping"] = words[1][index] & 0xFFFFFFFF
             layer["dma_wait"] = words[1][index] >> 32
             layer["steps"] = words[2][index] >> 32
+
+        # Take the split of the same record from the testbench, whose total must agree
+        split = stalls.get(desc, [])
+        if len(split) > index and layer["dma_wait"] == split[index][0]:
+            layer["wait_before"], layer["wait_after"] = split[index][1:]
         base = (16 if "a16" in layer["shape"] else 8) * (16 if "w16" in layer["shape"] else 8)
         layer["base"] = base
         layers.append(layer)
@@ -212,7 +233,7 @@ def report(args, results, registers):
     # Tabulate layers
     width = max([len(r["label"]) for r in results] + [4])
     header = (f"{'case':{width}} {'layer':5} {'shape':34} {'TOTAL':>7} {'model':>7} "
-              f"{'error':>7} {'DMA_WAIT':>8} {'model':>6}  output")
+              f"{'error':>7} {'DMA_WAIT':>8} {'before':>6} {'after':>6} {'model':>6}  output")
     lines += [header, "-" * len(header)]
     cycle_errors = []
     stall_shares = []
@@ -224,9 +245,9 @@ def report(args, results, registers):
             output += f" (axi {latency} {ready})"
         if not result["layers"]:
             lines.append(f"{result['label']:{width}} {'-':5} {'no layer records':34} "
-                         f"{'':7} {'':7} {'':7} {'':8} {'':6}  {output}")
+                         f"{'':7} {'':7} {'':7} {'':8} {'':6} {'':6} {'':6}  {output}")
         for layer in result["layers"]:
-            error = share = model_share = None
+            error = share = model_share = before = after = None
             if layer["total"] is not None and layer["model"]:
                 error = (layer["total"] - layer["model"]) / layer["model"]
             if layer["model"] and layer["tolerance"] is not None and at_condition:
@@ -234,19 +255,26 @@ def report(args, results, registers):
                 cycle_errors.append((missing, result["label"], layer["label"]))
             if layer["total"] and layer["shape"].startswith("conv"):
                 share = layer["dma_wait"] / layer["total"]
+                if layer["wait_before"] is not None:
+                    before = layer["wait_before"] / layer["total"]
+                    after = layer["wait_after"] / layer["total"]
                 if layer["model"]:
                     model_share = layer["model_dma_wait"] / layer["model"]
                 if at_condition:
                     stall_shares.append((share, result["label"], layer["label"],
-                                         layer["dma_wait"], layer["total"]))
+                                         layer["dma_wait"], layer["total"],
+                                         layer["wait_before"], layer["wait_after"]))
             total = "none" if layer["total"] is None else str(layer["total"])
             error_text = "-" if error is None else f"{100 * error:+.1f}%"
             if error is not None and layer["tolerance"] is None:
                 error_text += "*"
             lines.append(f"{result['label']:{width}} {layer['label']:5} {layer['shape']:34} "
                          f"{total:>7} {layer['model']:>7} {error_text:>7} "
-                         f"{percent(share):>8} {percent(model_share):>6}  {output}")
+                         f"{percent(share):>8} {percent(before):>6} {percent(after):>6} "
+                         f"{percent(model_share):>6}  {output}")
     lines.append("* reported only, the case has no TOTAL tolerance")
+    lines.append("before, after: DMA_WAIT before and after the layer's first step, "
+                 "from stall.log, as shares of TOTAL")
 
     # Sum PE register toggles
     toggles = {}
@@ -314,11 +342,30 @@ def report(args, results, registers):
         worst = max(stall_shares)
         over = sum(1 for s in stall_shares if s[0] > args.stall_limit)
         verdict = "met" if not over else "missed"
-        overall = sum(s[3] for s in stall_shares) / sum(s[4] for s in stall_shares)
+        cycles = sum(s[4] for s in stall_shares)
+        overall = sum(s[3] for s in stall_shares) / cycles
         lines.append(f"target 3 DMA_WAIT at most {100 * args.stall_limit:.0f}% of TOTAL on conv "
                      f"layers: {verdict} (worst {100 * worst[0]:.1f}% on {worst[1]} layer "
                      f"{worst[2]}, {over} of {len(stall_shares)} layers over, "
                      f"{100 * overall:.1f}% of all conv cycles)")
+
+        # Split the waits at each layer's first step
+        split = [s for s in stall_shares if s[5] is not None]
+        if split:
+            missing = len(stall_shares) - len(split)
+            split_cycles = sum(s[4] for s in split)
+            before = sum(s[5] for s in split) / split_cycles
+            after = sum(s[6] for s in split) / split_cycles
+            over_split = [s for s in split if s[0] > args.stall_limit]
+            over_before = sum(1 for s in over_split if s[5] > args.stall_limit * s[4])
+            over_after = sum(1 for s in over_split if s[6] > args.stall_limit * s[4])
+            lines.append(f"  split at the first step: {100 * before:.1f}% of conv cycles before "
+                         f"it and {100 * after:.1f}% after it; of the {len(over_split)} layers "
+                         f"over, {over_before} wait more than "
+                         f"{100 * args.stall_limit:.0f}% before it and {over_after} after it"
+                         + (f"; {missing} layers without a split" if missing else ""))
+        else:
+            lines.append("  split at the first step: no stall.log records")
     else:
         lines.append("target 3 DMA_WAIT share: not measured")
     if ratio is not None:

@@ -2,6 +2,7 @@
 --no-sched-zero-delay
 dv/checkers/wf_top_chk.sv
 dv/checkers/wf_store_rows_chk.sv
+dv/checkers/wf_cmd_stat_mon.sv
 dv/tb/wf_tb_axi_mem.sv
 dv/tb/wf_tb_apb_host.sv
 dv/tb/wf_tb_radar.sv
