@@ -1,13 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second reading of the plan added cases
-S1 to S4. The change that overlaps loads with compute and queues the status
-records was reviewed in the same way before it was built (cases P1 to P5).
-The table keeps each failing case, its severity, the fix now in the design,
-and the test or run that covers it.
+The plan was reviewed before design work against the requirements and the
+plan alone, by working concrete cases through it and reporting the faults
+that could be shown. A second reading of the plan added cases S1 to S4. The
+change that overlaps loads with compute and queues the status records was
+reviewed in the same way before it was built (cases P1 to P5), and the code
+review before release added cases C1 to C5. The table keeps each failing
+case, its severity, the fix now in the design, and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -230,3 +231,11 @@ and the test or run that covers it.
        itself is unchanged.
      - ``make targets`` (DMA stall figures in the verification guide,
        Results)
+   * - C5
+     - The Results section of the verification guide mixed the figures of an
+       old run with a later judgement of it, and named a team role.
+     - Low
+     - Results give the figures of one ``make targets`` run on the final
+       tree, and no document names a team role.
+     - ``make targets`` on the final tree; a search of the repository for
+       role names

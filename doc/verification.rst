@@ -539,7 +539,7 @@ Over the CI list, that copy fails 39 of the 41 runs on the record timing.
 It passes ``desc_errors``, which completes no job, and ``random_1``, whose
 one job is counted by a read after a script access. The earlier rule
 failed 27 runs of that copy and passed 14. On the block as it stands, the
-record timing holds in all 208 jobs of the CI list, 27 of them counted
+record timing holds in all 210 jobs of the CI list, 27 of them counted
 after a longer gap. The ``irq`` check found the port rising one cycle
 after the count, in 24 of the 41 runs. The register block now registers
 ``irq`` from the next status and enable, and the CI list passes.
@@ -770,7 +770,7 @@ STEPPING). The table is also written to ``$(BUILD)/targets/results.txt``.
 
 Every case runs at AXI latency 40 with 80% ready, as set by the ``axi``
 line of its script, and the script flags a case that does not. The cases
-run ``JOBS`` at a time and take about 10 minutes with ``JOBS=3`` after the
+run ``JOBS`` at a time and take about 20 minutes with ``JOBS=3`` after the
 build. A missed target does not fail the make target, but a target that
 could not be measured does.
 
@@ -810,47 +810,53 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The last run of ``make targets`` was made on the design with the
-streaming command processor. It covered 48 cases with 124 layers that have a
-model TOTAL and 107 conv layers. The figures below judge that run against
-the model as it stands (the cases regenerated, the runs reused).
+The figures below are from one run of ``make targets`` on the final tree
+(``JOBS=3``, 25 minutes on a shared eight-core machine, build included). It
+ran 263 cases. The 200 random seeds give no layer records and count only
+towards bit-exact output, and the other cases give 161 layers with a model
+TOTAL under a tolerance and 280 conv layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   met         48 of 48 cases
-Layer cycles       missed      10 of 124 layers over, worst 6.0%
-                               (``chain6_1x1`` layer 0.0)
-DMA stalls         missed      69 of 107 conv layers over, worst 72.2%
-                               (``chain6_1x1`` layer 0.4), 3.5% of all
-                               conv cycles
+Bit-exact output   met         263 of 263 cases
+Layer cycles       met         161 of 161 layers within 3%, worst 2.7%
+                               (``corner_min_values`` layer 0.1)
+DMA stalls         missed      180 of 280 conv layers over, worst 72.4%
+                               (``chain6_1x1`` layer 0.4), 4.1% of all
+                               conv cycles: 3.7% before the first step of
+                               a layer and 0.4% after it
 PE toggles         met         59.2% (261,930,334 against 442,512,865)
 ================== =========== ============================================
 
-The layers over 3% are the six layers of ``chain6_1x1``, ``r1_requant``
-(-4.3%) and the third layer of ``chain3_fence`` (-4.5%), explained in the
-model's limits above, ``corner_min_values`` layer 0.2 (+4.7%), which
-the release lead explains, and ``desc_errors`` layer 36.0 (+3.2%), which is
-not yet explained. Every fully
-connected layer is within 1.0%, and ``fc_eight_segments`` now completes
-(20,916 cycles against 20,852). The gesture network layers are within 2.7%.
+The worst layers against the model are layer 0.1 of ``corner_min_values``
+(+2.7%), a short a16w16o16 layer whose TOTAL moves with the random ready
+flags of the memory, and the fully connected layer fc5 of the gesture
+network cases (+1.7%). ``out16_drain_1x1``, whose passes wait for the
+INT16 drain, is within 1.3%.
 
-The measured DMA_WAIT shares agree with the model's within about one point
-on most conv layers. Of the 59 conv layers with 2,000 or more STEPPING
-cycles, 35 are over 5% and together they wait 3.3% of their cycles. Most of
-them are 12x12 layers of the error and abort cases at 6.0% to 6.6%, and the
-single-layer cases whose first input load no compute can hide at latency 40
-(``conv3x3_s2_pad1_int8`` 15.6%). The 12 conv layers of ``gesture_stream``
-wait 0.5% of their cycles, conv1 1.4% in the first frame and 0% after it,
-conv2 0.4% and pw4 7.7% to 8.1%. The 36 smaller conv layers wait 12.9%, with
-the chained 1x1 layers of ``chain6_1x1`` at 69% to 72%.
+Nearly all of the DMA stall comes before the first step of a layer. Of the
+180 conv layers over 5%, 174 wait more than 5% before their first step, and
+96 of these are the small single-layer jobs of ``push_at_start``. The others
+are mostly layers whose first load no compute can hide: the 12x12 layers of
+the error, abort and reset cases (6.0% to 6.7%), the layers of the small
+directed cases (9% to 36%, ``conv3x3_s2_pad1_int8`` 16.2%, of which 14.3%
+before the first step), pw4 of the gesture network cases (8.3% to 8.7%) and
+the chained 1x1 layers of ``chain6_1x1`` (22% to 72%). Five layers wait more
+than 5% after their first step: layer 0.2 of ``corner_min_values`` (9.1%,
+all after it), layer 0.2 of ``masks_r6`` in its three runs (5.8%, all after
+it) and ``out16_drain_1x1`` (5.5% after and 4.9% before).
+``r8_store_bound_1x1`` is over only in the sum (2.7% before, 4.1% after).
+The large layers stay low: ``toggle_dense`` and ``toggle_zero50`` 1.3%,
+``multi_tile_dbl`` 1.1%, conv1 of ``gesture_stream`` 1.5% in the first frame
+and 0% after it, and conv2 0.4%.
 
 The speedup table shows the measured speedup between 4.06 and 5.92 on every
-INT8 layer, against estimates of 8.3 to 29.4. ``toggle_dense`` and
+INT8 layer, against estimates of 8.28 to 29.35. ``toggle_dense`` and
 ``toggle_zero50`` both measure 4.06 although the estimate doubles from 8.28
 to 16.59, and their lane utilization is 47.0% and 23.5%. conv1 of the
-gesture network, with 2 input channels, uses 2.6% of its lane cycles and dw3
-0.8%. The architecture guide explains the gap.
+gesture network, with 2 input channels, uses 2.5% to 2.6% of its lane
+cycles and dw3 0.8%. The architecture guide explains the gap.
 
 The toggle ratio is dominated by the histogram, as shown below.
 
@@ -1394,6 +1400,11 @@ order               as complete while any write burst                        len
                                                                              and the testbench ends with
                                                                              ``TEST FAILED``
 =================== ====================================== ================= ======================================
+
+A copy in which ``wf_opf_walk`` gives every fully connected pass an OUT_W
+of 2 fails ``fc_rows_stored`` and ``fc_2400_int8`` on the bound assertion
+``a_rows_counted`` ("store of 1 rows released slot 3 with 0 rows
+completed"), so the assertion catches the fault of review case C1.
 
 Note that the memory model can only flag writes whose address it has
 accepted. In the first three top-level faults the early load of

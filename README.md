@@ -119,9 +119,9 @@ its pushes by a sweep of delays rather than by the model.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
-| Bit-exact output | every test | 260 of 260 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
-| Per-layer cycles against the model | 3% | met: 155 of 155 layers within 3%, worst 1.7% (`gesture_stream` layer 2.4) | `make targets` |
-| DMA stalls on conv layers | 5% | missed: 177 of 276 conv layers over, 4.0% of all conv cycles (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
+| Bit-exact output | every test | 263 of 263 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
+| Per-layer cycles against the model | 3% | met: 161 of 161 layers within 3%, worst 2.7% (`corner_min_values` layer 0.1) | `make targets` |
+| DMA stalls on conv layers | 5% | missed: 180 of 280 conv layers over, 4.1% of all conv cycles, of which 3.7% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
 | Check | Figure | Target |
@@ -146,7 +146,7 @@ been laid out. The DMA stall target is also missed, as listed below.
 Each line is a missed target, a failing or missing check, or a weakness
 found by a probe or by reading the design.
 
-- DMA stalls miss the 5% target. The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.4% and conv2 0.4%), but the 12x12 layers of the error and abort cases wait 5.9% to 6.6%, `masks_r6` up to 6.0%, and single-layer cases whose first load no compute can hide wait 15% to 17% (`conv3x3_s2_pad1_int8` 16.2%). The pointwise layer pw4 of the gesture stream waits 8.3% to 8.7%, and the chained 1x1 layers of `chain6_1x1` about 70%. These figures are from `make targets` on the regression list. The case `push_at_start`, which times pushes to job starts, adds 144 small single-layer jobs, 96 of them over 5%.
+- DMA stalls miss the 5% target, and the part that misses is the wait before a layer's first step: 3.7% of all conv cycles against 0.4% after it, and 174 of the 180 layers over 5% exceed the limit before their first step alone. These are first loads that no compute hides: the 12x12 layers of the error, abort and reset cases (6.0% to 6.7%), single-layer cases (`conv3x3_s2_pad1_int8` 16.2%, 14.3% of it before its first step), the pointwise layer pw4 of the gesture stream (8.3% to 8.7%), the chained 1x1 layers of `chain6_1x1` (22% to 72%) and 96 of the 144 small single-layer jobs of `push_at_start`, which times pushes to job starts. Five layers exceed the limit after their first step: layer 0.2 of `corner_min_values` (9.1%), layer 0.2 of `masks_r6` in three runs (5.8%) and `out16_drain_1x1` (5.5%). The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.5% and conv2 0.4%). These figures are from `make targets` on the regression list.
 - Per-layer cycles meet the 3% target, but the model still departs from
   the design where the specification leaves the timing open (verification
   guide, Where the model is not exact). The model does not delay a step
@@ -180,7 +180,7 @@ found by a probe or by reading the design.
   Script accesses put 4 or 5 cycles between the background reads, and the
   reads stop from a `wait_read` to the next command and around a reset, so
   a job counted after such a gap can pass with its last OKAY in or after
-  the cycle of the count change. In the CI list 27 of 208 jobs were counted
+  the cycle of the count change. In the CI list 27 of 210 jobs were counted
   after such a gap, 24 of them in `push_at_start`.
 - The term encoder starts a last step one cycle after the post-processor's
   drain acknowledge, which costs one cycle per held pass.
