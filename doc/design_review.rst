@@ -1,13 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second reading of the plan added cases
-S1 to S4. The change that overlaps loads with compute and queues the status
-records was reviewed in the same way before it was built (cases P1 to P5).
-The table keeps each failing case, its severity, the fix now in the design,
-and the test or run that covers it.
+The plan was reviewed before design work against the requirements and the
+plan alone, by working concrete cases through it and reporting the faults
+that could be shown. A second reading of the plan added cases S1 to S4. The
+change that overlaps loads with compute and queues the status records was
+reviewed in the same way before it was built (cases P1 to P5), and the code
+review before release added cases C1 to C5. The table keeps each failing
+case, its severity, the fix now in the design, and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +178,64 @@ and the test or run that covers it.
        waits for every earlier store. The limit is stated in the
        specification.
      - case ``chain3_fence`` (fence values, no overlap claimed)
+   * - C1
+     - A fully connected pass carried the OUT_W of the layer context, and the
+       post-processor ends a row only at a column block that reaches that
+       width. A fully connected layer whose context OUT_W was not 1 would
+       never count its completed row, so its store would wait for the whole
+       slot.
+     - Low
+     - The pass record carries the width that the walk uses, which is 1 for
+       a fully connected layer. The pass of its last group completes its one
+       row, and the store reads it once the slot is full, as it reads the
+       last row of any tile. The descriptor check already gives these layers
+       OUT_W 1, so no descriptor could reach the fault.
+     - case ``fc_rows_stored`` (a map of width 6 into two fully connected
+       layers, one with INT16 outputs in five groups); bound assertion
+       ``a_rows_counted`` (every stored tile released with all its rows
+       counted) in every top-level case
+   * - C2
+     - INT16 outputs were specified and modelled at two cycles per pixel,
+       so layers whose passes wait for the drain were predicted up to 12%
+       too long. Measured at the top level, the post-processor takes one
+       INT16 pixel per cycle: 1,024 pixels of a 1x1 layer at Lmin in 1,024
+       cycles, with no bank write refused while operand reads took every
+       other bank cycle.
+     - Medium
+     - None in the RTL. The specification and the cycle model give one
+       pixel per cycle at either output precision.
+     - case ``out16_drain_1x1`` (TOTAL and POST_WAIT against the model in
+       ``make targets``); ``unit-post`` (one pixel per cycle on full
+       passes)
+   * - C3
+     - When the status record of a layer gets an error response after the
+       record of a later layer has left the status queue, the later record
+       is still written with CODE 0, although its job never completes. The
+       specification did not say what software then sees.
+     - Medium
+     - Specified: the later record is written in full, JOBS_DONE and
+       IRQ_STATUS.JOB count neither job, ERR_INFO names the failing layer,
+       and IRQ_STATUS.ERROR is set once the drain has finished. A record
+       still in the queue is discarded.
+     - case ``record_error_in_flight`` (IRQ_STATUS, ERR_INFO, JOBS_DONE and
+       the later record in memory read by the script, both records by the
+       checker)
+   * - C4
+     - ``make targets`` judged DMA_WAIT only as a total, so the known issue
+       could not say whether the first load or the later waits miss the 5%
+       target.
+     - Low
+     - The testbench splits each layer's DMA_WAIT at its first step
+       (``stall.log``), and ``make targets`` prints both parts beside the
+       total and counts the layers over the limit in each part. The target
+       itself is unchanged.
+     - ``make targets`` (DMA stall figures in the verification guide,
+       Results)
+   * - C5
+     - The Results section of the verification guide mixed the figures of an
+       old run with a later judgement of it, and named a team role.
+     - Low
+     - Results give the figures of one ``make targets`` run on the final
+       tree, and no document names a team role.
+     - ``make targets`` on the final tree; a search of the repository for
+       role names

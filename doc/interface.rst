@@ -498,6 +498,11 @@ segments (segment ``k`` holds weight words ``2048 k`` to ``2048 k + 2047``
 and goes to the slot after the one of segment ``k - 1``), and stores OUT_WPP
 words.
 
+A fully connected layer stores like every other layer. Its output is one
+row of one pixel (OUT_W and OUT_H are 1), the pass of its last filter group
+completes that row, and because the row is also the last row of its tile,
+the store reads it once the output slot is full.
+
 With CASOUT a layer keeps its whole output map in OUT_A, and the next layer
 (which must have CASIN, IN_A equal to that slot, and one row tile) reads it
 from there. Neither the map nor its SoC address is written or read.
@@ -556,8 +561,33 @@ engine, token and counter, discards the queued jobs, writes ERR_INFO and
 sets IRQ_STATUS.ERROR.
 
 A status record is written only for a layer before the recorded error. A
-record already on the write channel when an earlier layer's error arrives
-is still written, but its job does not complete.
+record that is still in the status queue when the error is recorded is
+discarded, but a record that has already left the queue for the write
+engine is still written.
+
+Records are addressed in layer order and only after every store response
+of their layer, so the one error of an earlier layer that can arrive after
+a later record has left the queue is an error response to the earlier
+layer's own status record. After the error drain you then see the
+following:
+
+=============================== ==============================================
+Item                            Value
+=============================== ==============================================
+record of the failing layer     whatever the memory kept of a write that got
+                                an error response
+record of the later layer       written in full with OKAY responses: CODE 0
+                                and its counters, as for a completed layer
+JOBS_DONE                       not incremented for the failing job, for the
+                                job of the later layer or for any later job
+ERR_INFO                        CODE 0x02, and LAYER and JOB of the failing
+                                layer
+IRQ_STATUS                      ERROR set once the drain has finished, JOB
+                                not set by either job
+=============================== ==============================================
+
+A record with CODE 0 therefore does not show that its job completed. Only
+JOBS_DONE and IRQ_STATUS.JOB do.
 
 Writing CTRL.ABORT stops issuing at once, retires every outstanding burst,
 clears all engine state including layers in progress, discards the queued
@@ -575,19 +605,19 @@ Performance model
 The reference model predicts each layer's TOTAL, STEPPING, DMA_WAIT and
 POST_WAIT cycles from the actual operands. Steps last L cycles as above and
 run back to back. The post-processor handles one pixel of 8 channels per
-cycle (two cycles with OUT16), so a pass needs as many cycles as it has valid
-convolution outputs (before pooling). The
-array holds the last step of a pass until the post-processor has taken every
-earlier pass, and a held last step starts ``held_start`` cycles after the
-acknowledge. The post-processor takes the first pixel of a pass in the
-first cycle its drain is valid, except in the cycle right after an
-acknowledge. DMA traffic is modelled as bursts of up to 16 beats
-with at most 8 read and 8 write bursts outstanding, 40 cycles of memory
-latency, and the ready rate of the memory. A stored layer keeps the write
-channel ahead only if each row tile computes for at least as long as its
-output words take on the AXI bus, ``ST_W x OUT_WPP x T_stored / r`` cycles at a
-ready rate of ``r`` words per cycle, and otherwise DMA_WAIT grows by the
-difference.
+cycle at either output precision, because the two words of an INT16 pixel go
+to two banks in the same cycle. A pass therefore needs as many cycles as it
+has valid convolution outputs (before pooling). The array holds the last
+step of a pass until the post-processor has taken every earlier pass, and a
+held last step starts ``held_start`` cycles after the acknowledge. The
+post-processor takes the first pixel of a pass in the first cycle its drain
+is valid, except in the cycle right after an acknowledge. DMA traffic is
+modelled as bursts of up to 16 beats with at most 8 read and 8 write bursts
+outstanding, 40 cycles of memory latency, and the ready rate of the memory.
+A stored layer keeps the write channel ahead only if each row tile computes
+for at least as long as its output words take on the AXI bus, ``ST_W x
+OUT_WPP x T_stored / r`` cycles at a ready rate of ``r`` words per cycle,
+and otherwise DMA_WAIT grows by the difference.
 
 The latencies below are counted from the register stages of the design. A
 latency of N cycles from event A to event B means that B is visible at the

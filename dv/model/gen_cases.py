@@ -437,6 +437,20 @@ def r8_store_bound_1x1():
     return single_job(c, [layer])
 
 
+@case("out16_drain_1x1")
+def out16_drain_1x1():
+    c = Case("out16_drain_1x1", 149)
+
+    # One-term operands keep a pass at 12 cycles, so the drain of its 16 INT16 pixels sets
+    # the pace
+    powers = np.array([0, 1, -1, 2, -4, 8, -16, 32, -64, -128])
+    inputs = c.rng.choice(powers, size=(16, 16, 16))
+    weights = c.rng.choice(powers, size=(32, 1, 1, 16))
+    layer = make_layer(c, 16, 16, 16, 32, k=1, pad=0, out16=True, inputs=inputs,
+                       weights=weights)
+    return single_job(c, [layer])
+
+
 def toggle_pair(name, dense):
     c = Case(name, 121)
     rng = np.random.default_rng(1210)
@@ -579,6 +593,24 @@ def fc_limit_chunks():
     return single_job(c, [layer])
 
 
+@case("fc_rows_stored")
+def fc_rows_stored():
+    c = Case("fc_rows_stored", 148)
+
+    # A conv map of width 6 feeds two fully connected layers, the first with INT16 outputs
+    # in several groups, so every store must see its one row counted before its release
+    conv = make_layer(c, 6, 6, 8, 8, relu=True)
+    vector = run_layer(conv, read_back(c, conv)).reshape(-1)
+    first = make_layer(c, 1, 1, vector.size, 40, op=OP_FC, out16=True, inputs=vector,
+                       place_input=False, in_addr=conv.out_addr)
+    first.in_a, first.out_a = 1, 3
+    hidden = chain_inputs(first, vector).reshape(-1)
+    second = make_layer(c, 1, 1, hidden.size, 24, op=OP_FC, act16=True, inputs=hidden,
+                        place_input=False, in_addr=first.out_addr)
+    assert conv.out_w == 6 and first.out_w == 1 and first.out_wpp == 10
+    return single_job(c, [conv, first, second])
+
+
 @case("fc_eight_segments")
 def fc_eight_segments():
     c = Case("fc_eight_segments", 133)
@@ -708,6 +740,39 @@ def axi_err_random_r2():
         c.push(fresh_job)
         c.wait_irq(0x1)
     c.finish_script(jobs_done=len(rounds))
+    return c
+
+
+@case("record_error_in_flight")
+def record_error_in_flight():
+    c = Case("record_error_in_flight", 147)
+
+    # Job 0 stores a long layer and job 1 a short one, so the record of job 1 is addressed
+    # before the error response to the record of job 0 comes back
+    first = make_layer(c, 8, 8, 16, 16, t=8, relu=True)
+    second = make_layer(c, 2, 2, 8, 8, k=1, pad=0)
+    second.in_a, second.in_b, second.out_a, second.out_b = 1, 0, 3, 2
+    failing = c.add_job([first])
+    later = c.add_job([second])
+    c.finish()
+
+    # Both layers compute and store, but no job completes
+    c.jobs_done = 0
+    c.completed = []
+    c.err_info = 0x02 | failing["number"] << 24
+    record = later["desc_addr"] + 32
+    expected = later["records"][0]
+    c.standard_start(axi_seed=c.seed)
+    c.line(f"wr_err {failing['desc_addr'] + 32:x} {failing['desc_addr'] + 64:x}")
+    c.push(failing)
+    c.push(later)
+    c.wait_irq(0x2, err_info=c.err_info)
+    c.line(f"# the record of job {later['number']} is in memory with CODE 0")
+    c.line(f"mem_rd {record:x} 0 ffffffff")
+    c.line(f"mem_rd {record + 8:x} {expected['stepping']:x} ffffffff")
+    c.line(f"mem_rd {record + 16:x} {expected['steps'] << 32:x} ffffffff00000000")
+    c.line(f"mem_rd {record + 24:x} {expected['pairs']:x} ffffffffffffffff")
+    c.finish_script(jobs_done=0)
     return c
 
 
