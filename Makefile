@@ -168,7 +168,7 @@ synth:
 PNR_TOP ?= wf_pe
 PNR_CORES ?= 4
 PNR_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(PNR_TOP) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WF_ROOT=$(CURDIR) WF_TOP=$(PNR_TOP) PNR_TOP=$(PNR_TOP) \
   WORK_HOME=$(BUILD)/pnr NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr pnr-check

@@ -62,3 +62,20 @@ export SETUP_SLACK_MARGIN = 0.1
 export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# Unit floorplans, chosen by the PNR_TOP of make pnr
+SRAM_PDN = $(WF_SYN_DIR)/pdn_sram.tcl
+
+ifeq ($(PNR_TOP),wf_dma)
+# Four 703 x 75 um two-port macros, with 40 um halos for the pins on their lower edge
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 40 40
+export PDN_TCL = $(SRAM_PDN)
+endif
+
+ifeq ($(PNR_TOP),wf_spad)
+# Twenty bank macros hold 3.0 mm2 of the 3.7 mm2, so the share counts mostly macros
+export CORE_UTILIZATION = 45
+export MACRO_PLACE_HALO = 40 40
+export PDN_TCL = $(SRAM_PDN)
+endif
