@@ -66,6 +66,11 @@ export PLACE_DENSITY = 0.55
 # Unit floorplans, chosen by the PNR_TOP of make pnr
 SRAM_PDN = $(WF_SYN_DIR)/pdn_sram.tcl
 
+ifneq ($(filter $(PNR_TOP),wf_tenc wf_post),)
+# Shrink the array to 2 by 2 PEs, because at 8 by 8 these units are far past what routes in a run
+export VERILOG_DEFINES += -D WF_PNR_SMALL
+endif
+
 ifeq ($(PNR_TOP),wf_dma)
 # Four 703 x 75 um two-port macros, with 40 um halos for the pins on their lower edge
 export CORE_UTILIZATION = 30

@@ -1,8 +1,14 @@
 // Wilberforce-NPU global sizes
 
-// Array geometry
+// Array geometry. WF_PNR_SMALL selects a 2 by 2 array for unit layouts that
+// would not route at full size.
+`ifdef WF_PNR_SMALL
+localparam integer NPU_ROWS = 2;
+localparam integer NPU_COLS = 2;
+`else
 localparam integer NPU_ROWS = 8;
 localparam integer NPU_COLS = 8;
+`endif
 localparam integer NPU_LANES = 16;
 localparam integer NPU_OPD_W = 16;
 localparam integer NPU_EXP_W = 4;
