@@ -183,39 +183,74 @@ pnr-check:
 	  $(BUILD)/pnr/logs/ihp-sg13g2/$(PNR_TOP)/base
 
 # Simulate the laid-out unit: Icarus from unknown state with the IHP cell
-# models, then one top-level case with the netlist in place of its RTL
+# models, then the netlist in place of its RTL in one top-level case, or in
+# its own unit testbench for a unit laid out at the reduced array size
 IHP_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+IHP_SRAMS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 GATE_NETLIST ?= $(BUILD)/pnr/results/ihp-sg13g2/$(PNR_TOP)/base/6_final.v
 GATE_CASE ?= conv3x3_s1_pad1_int8
-GATE := $(BUILD)/gate
+GATE = $(BUILD)/gate/$(PNR_TOP)
+GATE_UNIT = $(patsubst wf_%,%,$(PNR_TOP))
 
-.PHONY: gate gate-reset gate-top
-gate: gate-reset gate-top
+# Take the reduced-size units from the layout configuration
+PNR_SMALL_TOPS := $(shell sed -n 's/^WF_SMALL_TOPS *:= *//p' syn/config.mk)
+GATE_SMALL = $(filter $(PNR_TOP),$(PNR_SMALL_TOPS))
+GATE_DEFINES = $(if $(GATE_SMALL),-DWF_PNR_SMALL)
+
+# Use the functional view of the SRAM macro models
+GATE_MACROS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+GATE_SRAMS = $(addprefix $(IHP_SRAMS)/verilog/,RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  RM_IHPSG13_2P_core_behavioral_ideal.v $(GATE_MACROS:=.v))
+GATE_UNBOUND = grep -L -E "^bind $(PNR_TOP) |\bu_$(GATE_UNIT)\."
+
+.PHONY: gate gate-reset gate-top gate-unit gate-flat
+gate: gate-reset $(if $(GATE_SMALL),gate-unit,gate-top)
 
 gate-reset:
 	@mkdir -p $(GATE)
 	@echo "gate: Icarus reset test of $(GATE_NETLIST)"
-	iverilog -g2005 -gno-specify -o $(GATE)/reset.vvp -s tb_pe_reset \
-	  $(IHP_CELLS)/verilog/sg13g2_udp.v $(IHP_CELLS)/verilog/sg13g2_stdcell.v \
-	  $(GATE_NETLIST) dv/gate/tb_pe_reset.v > $(GATE)/reset_build.log 2>&1 \
+	iverilog -g2005 -gno-specify -DFUNCTIONAL $(GATE_DEFINES) -I$(RTL_INC) -o $(GATE)/reset.vvp \
+	  -s tb_$(GATE_UNIT)_reset $(IHP_CELLS)/verilog/sg13g2_udp.v $(IHP_CELLS)/verilog/sg13g2_stdcell.v \
+	  $(GATE_SRAMS) $(GATE_NETLIST) dv/gate/tb_$(GATE_UNIT)_reset.v > $(GATE)/reset_build.log 2>&1 \
 	  || (grep -v "sorry: ifnone" $(GATE)/reset_build.log; exit 1)
 	vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
 	@grep -q "TEST PASSED" $(GATE)/reset.log
 
-gate-top:
-	@mkdir -p $(GATE)/tb
+# Map the netlist onto the Liberty cell functions, leaving the macros as
+# instances. The checkers that bind into the unit or reach inside it are
+# dropped, because the netlist has none of their signals.
+gate-flat:
+	@mkdir -p $(GATE)
 	@echo "gate: flattening $(GATE_NETLIST) onto Liberty cell functions"
 	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func \
-	  $(IHP_CELLS)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; read_verilog $(GATE_NETLIST); \
-	  hierarchy -top $(PNR_TOP); flatten; write_verilog -noattr $(GATE)/$(PNR_TOP).v"
+	  $(IHP_CELLS)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; \
+	  $(foreach m,$(GATE_MACROS),read_liberty -lib $(IHP_SRAMS)/lib/$(m)_typ_1p20V_25C.lib;) \
+	  read_verilog $(GATE_NETLIST); hierarchy -top $(PNR_TOP); flatten; \
+	  write_verilog -noattr $(GATE)/$(PNR_TOP).v"
+
+gate-top: gate-flat
+	@mkdir -p $(GATE)/tb
 	grep -v "rtl/$(PNR_TOP)\.v" rtl/sim.f > $(GATE)/sim.f
-	grep -v "$(PNR_TOP)_chk" dv/checkers/checkers.f > $(GATE)/checkers.f
+	$(GATE_UNBOUND) $$(cat dv/checkers/checkers.f) > $(GATE)/checkers.f || true
 	printf '`verilator_config\nhier_block -module "$(PNR_TOP)"\n' > $(GATE)/gate.vlt
 	@echo "gate: building the top-level testbench"
-	$(VERILATOR) $(TOP_FLAGS) --hierarchical --top-module tb_top -Mdir $(GATE)/tb $(GATE)/gate.vlt -f $(GATE)/sim.f \
-	  $(GATE)/$(PNR_TOP).v -f $(GATE)/checkers.f -f dv/tb/tb.f -o sim > $(GATE)/tb/build.log 2>&1 \
-	  || (tail -30 $(GATE)/tb/build.log; exit 1)
+	$(VERILATOR) $(TOP_FLAGS) +define+FUNCTIONAL --hierarchical --top-module tb_top -Mdir $(GATE)/tb \
+	  $(GATE)/gate.vlt -f $(GATE)/sim.f $(GATE)/$(PNR_TOP).v $(GATE_SRAMS) -f $(GATE)/checkers.f \
+	  -f dv/tb/tb.f -o sim > $(GATE)/tb/build.log 2>&1 || (tail -30 $(GATE)/tb/build.log; exit 1)
 	$(PYTHON) dv/run_tests.py --sim $(GATE)/tb/sim --build $(GATE)/cases $(GATE_CASE)
+
+gate-unit: gate-flat
+	@mkdir -p $(GATE)/unit
+	grep -v -e "rtl/$(PNR_TOP)\.v" -e "dv/checkers/" dv/unit/$(GATE_UNIT)/files.f > $(GATE)/unit.f
+	$(GATE_UNBOUND) $$(grep "dv/checkers/" dv/unit/$(GATE_UNIT)/files.f) >> $(GATE)/unit.f || true
+	@echo "gate: building the $(GATE_UNIT) unit testbench"
+	$(VERILATOR) $(UNIT_FLAGS) $(GATE_DEFINES) +define+FUNCTIONAL --top-module tb_$(GATE_UNIT) \
+	  -Mdir $(GATE)/unit -f $(GATE)/unit.f $(GATE)/$(PNR_TOP).v $(GATE_SRAMS) \
+	  dv/unit/$(GATE_UNIT)/tb_$(GATE_UNIT).sv -o sim > $(GATE)/unit/build.log 2>&1 \
+	  || (tail -30 $(GATE)/unit/build.log; exit 1)
+	cd $(GATE)/unit && ./sim +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
+	@grep -q "TEST PASSED" $(GATE)/unit/run.log
 
 # Line, branch and cover point coverage over the CI list and the unit testbenches
 .PHONY: coverage coverage-report

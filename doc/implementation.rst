@@ -164,27 +164,83 @@ Layout
 ------
 
 The whole design, at 1.58 million cells, is far above what the flow can lay
-out in an hour, so the layout is done unit by unit, and the unit that is
-laid out is the PE (``wf_pe``). It is the tile that makes up the array and
-is repeated 64 times, and at 17,490 cells it is small enough to route in
-one run of a few hours. A smaller array chosen
-by a define was not used, because the command processor, the DMA, the
-operand fetch and the post-processor do not shrink with the array and keep
-the block above 150,000 cells.
+out in one run, so it is laid out one unit at a time. A unit is synthesized
+flat and taken through the stock ORFS flow on its own, with every port timed
+against the IO budgets of the constraints.
 
-Run the layout from the repository root:
+Run a layout from the repository root and name the unit:
 
 .. code-block:: sh
 
-   make pnr BUILD=/path/to/build
+   make pnr BUILD=/path/to/build PNR_TOP=wf_dma PNR_CORES=2
 
-The target runs the stock ORFS flow up to ``finish`` with ``syn/config.mk``
-and ``syn/constraint.sdc`` in ``BUILD/pnr`` and then runs
-``make pnr-check``. ``PNR_TOP`` names another unit and ``PNR_CORES`` sets
-``NUM_CORES`` (4 by default). The floorplan is sized from a core utilization
-of 35 % with a square core and a placement density of 0.55. ORFS repairs
-setup with a margin of 0.1 ns and hold with a margin of 0.2 ns at both
-corners.
+The target runs the flow up to ``finish`` with ``syn/config.mk`` and
+``syn/constraint.sdc`` in ``BUILD/pnr`` and then runs ``make pnr-check``.
+``PNR_TOP`` is the PE (``wf_pe``) by default and ``PNR_CORES`` sets
+``NUM_CORES`` (4 by default). ORFS repairs setup with a margin of 0.1 ns and
+hold with a margin of 0.2 ns at both corners. A unit gets a square core at
+35 % utilization and a placement density of 0.55, except where the
+configuration sets its own floorplan for the ``PNR_TOP`` given:
+
+============ ====== =========== ============================================ ======================
+Unit         Array  Utilization Macros                                       Power grid
+============ ====== =========== ============================================ ======================
+``wf_pe``    8 x 8  35 %        none                                         platform
+``wf_regs``  8 x 8  35 %        none                                         platform
+``wf_cmd``   8 x 8  35 %        none                                         platform
+``wf_dma``   8 x 8  30 %        4 ``RM_IHPSG13_2P_64x32_c2``                 ``syn/pdn_sram.tcl``
+``wf_spad``  8 x 8  45 %        4 ``RM_IHPSG13_1P_1024x64_c2_bm_bist``,      ``syn/pdn_sram.tcl``
+                                8 of 512x64 and 8 of 256x64
+``wf_opf``   8 x 8  35 %        none                                         platform
+``wf_tenc``  2 x 2  35 %        none                                         platform
+``wf_post``  2 x 2  35 %        none                                         platform
+============ ====== =========== ============================================ ======================
+
+The utilization of the scratchpad counts its macros, which are 3.0 mm2 of
+its 3.9 mm2 of cells and macros, so the standard cells fill only about 16 %
+of the core.
+
+SRAM macros
+~~~~~~~~~~~
+
+The macros are placed by the macro placer of the flow with a halo of 40 um
+on every side (``MACRO_PLACE_HALO``). Every signal pin of these macros is on
+one long edge, and the halo keeps a channel of standard cells and routing
+in front of it. The placer turns each macro so that its pin edge faces the
+core.
+
+``syn/pdn_sram.tcl`` builds the platform grid and adds a grid over every
+macro. It ties the ``VDD!`` and ``VDDARRAY!`` pins of the macros to ``VDD``
+and ``VSS!`` to ``VSS``, and puts pairs of Metal5 stripes (1.6 um wide, on a
+10 um pitch) across each macro, with vias down to the macro pins on Metal4
+and up to the TopMetal1 stripes of the core grid. The pitch is chosen so
+that every pin is crossed by a stripe of its net, including the
+``VDDARRAY!`` pins of the two-port macro, which are only 21 um long. The
+flow warns that no via fits where a stripe only touches the end of a
+``VDD!`` pin (64 places in the DMA, none in the scratchpad); these pins are
+joined by the other stripes that cross them.
+
+Reduced array
+~~~~~~~~~~~~~
+
+The term encoder and the post-processor grow with the array and
+synthesize to 175,781 and 74,015 cells at full size, which is more than
+the flow routes in a working day. With ``WF_PNR_SMALL`` defined,
+``rtl/include/wf_params.vh`` sets ``NPU_ROWS`` and ``NPU_COLS`` to 2, which
+leaves the 16 lanes per PE and every other size as they are. The
+configuration defines it for the units listed in ``WF_SMALL_TOPS``, the term
+encoder and the post-processor, which then synthesize to 38,272 and 29,810
+cells. Without the define every size is that of the product. The reference
+model and the top-level testbench are written for the 8 by 8 array and are
+never built with the define.
+
+The operand fetch cannot be reduced this way. Its activation rotation
+(``wf_opf_act``) and its window walker are written for eight columns, and
+at 2 by 2 the rotation selects words outside its bus. It is laid out at full
+size.
+
+Pass criteria
+~~~~~~~~~~~~~
 
 ``syn/pnr_check.py`` reads the reports of the flow and fails on a missing
 report or section. The layout passes when:
@@ -196,6 +252,10 @@ report or section. The layout passes when:
   routing) shows no negative setup or hold slack and no violating endpoint
   over both corners.
 
+The check also prints the standard cells, macros, die area and utilization
+of the final layout. You can run it alone on a finished build with
+``make pnr-check BUILD=/path/to/build PNR_TOP=wf_dma``.
+
 The PE's IO budgets are those of every unit run. Its output
 ``pe_drain_next`` is the next value of the accumulators, combinational
 from the input ``arr_acc_s4``, so that path carries both budgets, 7.5 ns in
@@ -204,27 +264,67 @@ all, and is the worst path of the layout.
 Gate-level simulation
 ---------------------
 
-``make gate`` takes the final netlist of the layout (``6_final.v``) through
-two checks.
+``make gate`` takes the final netlist (``6_final.v``) of the unit named by
+``PNR_TOP`` through two checks. Give it the same ``BUILD`` and ``PNR_TOP``
+as the layout. ``GATE_NETLIST`` selects another netlist of the unit, for
+example the synthesized ``1_2_yosys.v`` of the same build.
 
 1. ``gate-reset`` simulates the netlist in Icarus Verilog with the IHP cell
-   models, compiled with ``-gno-specify``. Every flop starts unknown, the
-   operands stay unknown, and reset is asserted with the clock stopped, so
-   that only the asynchronous reset can clear the state. After reset the
-   clock request ``pe_clk_en`` must be known and low on every idle cycle,
-   and the accumulator outputs must read zero.
-2. ``gate-top`` maps the netlist onto the cell functions of the Liberty file
-   with Yosys, flattens it, and builds the top-level testbench in Verilator
-   with this netlist in place of ``rtl/wf_pe.v``. The PE is verilated once
-   as a hierarchical block, because Verilator otherwise elaborates all 64
-   gate-level copies and needs more than 10 GB. The checker bound into
-   ``wf_pe`` is left out because the netlist has none of its signals. One
-   top-level case (``GATE_CASE``, ``conv3x3_s1_pad1_int8`` by default) is
-   then run and checked against the reference model.
+   models, compiled with ``-gno-specify``, and the functional view of the
+   SRAM macro models (``FUNCTIONAL``). The testbench of the unit,
+   ``dv/gate/tb_UNIT_reset.v``, holds the control inputs idle, leaves every
+   data input unknown, and asserts reset with the clock stopped, so that
+   only the asynchronous reset can clear the state. Every control output
+   must then be known in reset and on each of 8 idle cycles, and every
+   valid, request and event output must be low (``dma_idle`` and
+   ``post_idle`` high). Data outputs are only reported, because they carry
+   no meaning while the unit is idle.
+2. A unit laid out at full size goes through ``gate-top``. It maps the
+   netlist onto the cell functions of the Liberty file with Yosys, leaving
+   the macros as instances, flattens it, and builds the top-level testbench
+   in Verilator with this netlist in place of the RTL of the unit. The unit
+   is verilated once as a hierarchical block, because Verilator otherwise
+   elaborates all 64 gate-level copies of the PE and needs more than 10 GB.
+   The checkers that bind into the unit or name signals inside it are left
+   out, because the netlist has none of their signals. One top-level case
+   (``GATE_CASE``, ``conv3x3_s1_pad1_int8`` by default) is then run and
+   checked against the reference model.
+3. A unit laid out at the reduced array size goes through ``gate-unit``
+   instead, because the reference model only knows the 8 by 8 array. It
+   builds the unit testbench of ``dv/unit`` with ``WF_PNR_SMALL`` and the
+   netlist in place of the RTL. The term encoder testbench takes its sizes
+   from the include file and passes at 2 by 2 on the RTL. The
+   post-processor testbench reads vectors from ``gen_post.py``, which is
+   written for 8 channels and 16 pixels, so at 2 by 2 it stops on its
+   vector files. The reduced post-processor is therefore checked by
+   ``gate-reset`` only.
 
-``GATE_NETLIST`` selects another netlist of the PE, for example the
-synthesized ``1_2_yosys.v`` of the same build. The Verilator build takes
-about 9 minutes and 3 GB.
+The control outputs that the reset testbenches check are:
+
+============ ============================================== ==============================================
+Unit         Must be low (high where noted)                 Must be known
+============ ============================================== ==============================================
+``wf_pe``    ``pe_clk_en``, ``pe_drain_next`` (all zero)    as left
+``wf_regs``  ``regs_enable``, ``regs_abort``,               ``pready``, ``pslverr``, ``regs_pwr_en``,
+             ``regs_push_valid``, ``irq``                   ``regs_status_pending``
+``wf_cmd``   events, ``cmd_busy``, ``cmd_draining``,        slot tokens and row counts, flushes and clears
+             ``cmd_qlevel``, the four command valids
+``wf_dma``   ``dma_desc_valid``, errors and done,           the three command readies, ``bready``,
+             slot events, scratchpad valids, ``awvalid``,   ``rready``
+             ``wvalid``, ``arvalid``, ``dma_idle`` (high)
+``wf_spad``  the write done outputs, read data valid        the write and read readies
+``wf_opf``   slot releases, ``opf_set_valid``,              ``opf_cmp_ready``, bank read enables, set
+             ``opf_pass_valid``                             flags and masks, ``opf_stat_wait_dma``
+``wf_tenc``  the term valids, ``tenc_cyc_valid``,           ``tenc_set_ready``, cycle flags and masks,
+             ``tenc_stat_step``, ``tenc_stat_start``        ``tenc_stat_wait_drain``
+``wf_post``  ``post_drain_ack``, ``post_wr_valid``,         ``post_pass_ready``, ``post_act_rows``,
+             ``post_act_fill``, ``post_layer_done``,        ``post_stat_wait_slot``
+             ``post_idle`` (high)
+============ ============================================== ==============================================
+
+The scratchpad readies depend on the bank inputs, so its testbench holds
+the bank inputs at zero. The Verilator build of the top-level testbench
+takes about 9 minutes and 3 GB with the PE netlist.
 
 Results
 -------

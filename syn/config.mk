@@ -66,8 +66,12 @@ export PLACE_DENSITY = 0.55
 # Unit floorplans, chosen by the PNR_TOP of make pnr
 SRAM_PDN = $(WF_SYN_DIR)/pdn_sram.tcl
 
-ifneq ($(filter $(PNR_TOP),wf_tenc wf_post),)
-# Shrink the array to 2 by 2 PEs, because at 8 by 8 these units are far past what routes in a run
+# Shrink the array to 2 by 2 PEs for the units that at 8 by 8 are far past
+# what routes in one run. The operand fetch cannot shrink this way, because
+# its column rotation is written for 8 columns.
+WF_SMALL_TOPS := wf_tenc wf_post
+
+ifneq ($(filter $(PNR_TOP),$(WF_SMALL_TOPS)),)
 export VERILOG_DEFINES += -D WF_PNR_SMALL
 endif
 

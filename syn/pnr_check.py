@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Layout sign-off check on the ORFS reports
 
+import json
 import re
 import sys
 
@@ -78,6 +79,20 @@ def main():
         failures.append("setup violations")
     if hold < 0 or hold_count:
         failures.append("hold violations")
+
+    # Report the size of the layout
+    metrics = json.loads(read(f"{logs}/6_report.json"))
+    sizes = {}
+    for key in ("instance__count__stdcell", "instance__count__macros", "die__area",
+                "instance__utilization"):
+        name = f"finish__design__{key}"
+        if name not in metrics:
+            fail(f"no {name} in 6_report.json")
+        sizes[key] = float(metrics[name])
+    print(f"pnr check: {sizes['instance__count__stdcell']:.0f} standard cells, "
+          f"{sizes['instance__count__macros']:.0f} macros, "
+          f"die {sizes['die__area'] / 1e6:.3f} mm2, "
+          f"utilization {100 * sizes['instance__utilization']:.1f}%")
 
     if failures:
         fail(", ".join(failures))
