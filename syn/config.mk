@@ -80,6 +80,9 @@ ifeq ($(PNR_TOP),wf_dma)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 40 40
 export PDN_TCL = $(SRAM_PDN)
+# Skip the repair after global routing, where the incremental router stops on
+# a heap underflow (GRT-0183) in this unit. Timing is repaired after CTS.
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 ifeq ($(PNR_TOP),wf_spad)
