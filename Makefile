@@ -254,3 +254,81 @@ coverage:
 .PHONY: mutants
 mutants:
 	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
+
+# ---------------------------------------------------------------------------
+# Radar chain (wf_rdr_top): its own file lists, testbench, model and cases
+
+RDR_INC := -Irtl/rdr/include -I$(RTL_INC)
+RDR_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              $(RDR_INC) -Idv/rdr/checkers -Idv/checkers --x-assign unique --x-initial unique \
+              --output-split 20000 -j $(JOBS)
+RDR_UNITS := fft cfar
+
+.PHONY: rdr-lint rdr-lint-sim rdr-lint-asic rdr-elab rdr-tb rdr-test-top rdr-test-units \
+        rdr-selftest rdr-targets rdr-test
+
+rdr-lint: rdr-lint-sim rdr-lint-asic
+
+rdr-lint-sim:
+	$(VERILATOR) --lint-only -Wall $(RDR_INC) rtl/lint.vlt rtl/rdr/lint.vlt -f rtl/rdr/sim.f \
+	  --top-module wf_rdr_top
+	slang -q $(RDR_INC) -f rtl/rdr/sim.f --top wf_rdr_top
+
+rdr-lint-asic:
+	$(VERILATOR) --lint-only -Wall -DWF_ASIC $(RDR_INC) rtl/lint.vlt rtl/rdr/lint.vlt \
+	  syn/ihp_blackbox.v -f rtl/rdr/synth.f --top-module wf_rdr_top
+	slang -q -DWF_ASIC $(RDR_INC) syn/ihp_blackbox.v -f rtl/rdr/synth.f --top wf_rdr_top
+
+# Elaborate the radar synthesis build with the same checks as the NPU's
+rdr-elab:
+	@mkdir -p $(BUILD)/rdr-elab
+	TMPDIR=/tmp TERM=dumb WF_ELAB_TOP=wf_rdr_top WF_ELAB_LIST=rtl/rdr/synth.f \
+	  WF_ELAB_INC="rtl/rdr/include rtl/include" \
+	  yosys -q -l $(BUILD)/rdr-elab/elab.log -c syn/elab.tcl
+
+# Unit testbenches of the hardest units: dv/rdr/unit/NAME/tb_rdr_NAME.sv with its files.f
+# and a vector generator gen.py that writes its stimulus and expected values
+rdr-unit-%:
+	@mkdir -p $(BUILD)/rdr-unit-$*
+	@rm -f $(BUILD)/rdr-unit-$*/sim $(BUILD)/rdr-unit-$*/run.log
+	@echo "rdr unit $*: writing vectors"
+	$(PYTHON) dv/rdr/unit/$*/gen.py --out $(BUILD)/rdr-unit-$*
+	@echo "rdr unit $*: building"
+	$(VERILATOR) $(RDR_VFLAGS) -CFLAGS $(UNIT_OPT) --top-module tb_rdr_$* -Mdir $(BUILD)/rdr-unit-$* \
+	  -f dv/rdr/unit/$*/files.f dv/rdr/unit/$*/tb_rdr_$*.sv -o sim > $(BUILD)/rdr-unit-$*/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/rdr-unit-$*/build.log; exit 1)
+	@echo "rdr unit $*: running"
+	cd $(BUILD)/rdr-unit-$* && ./sim +verilator+rand+reset+2 +verilator+seed+1 +vectors=$(BUILD)/rdr-unit-$* \
+	  | tee run.log
+	@grep -q "TEST PASSED" $(BUILD)/rdr-unit-$*/run.log
+
+rdr-test-units:
+	@mkdir -p $(BUILD)
+	@pass=0; fail=0; \
+	for unit in $(RDR_UNITS); do \
+	  if $(MAKE) --no-print-directory rdr-unit-$$unit > $(BUILD)/rdr-unit-$$unit.log 2>&1; \
+	  then echo "rdr unit $$unit: PASS"; pass=$$((pass+1)); \
+	  else echo "rdr unit $$unit: FAIL"; tail -5 $(BUILD)/rdr-unit-$$unit.log; fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Top-level testbench and the radar case list
+rdr-tb:
+	@mkdir -p $(BUILD)/rdr-tb
+	$(VERILATOR) $(RDR_VFLAGS) -CFLAGS $(TOP_OPT) --top-module tb_rdr_top -Mdir $(BUILD)/rdr-tb \
+	  -f rtl/rdr/sim.f -f dv/rdr/checkers/checkers.f -f dv/rdr/tb/tb.f -o sim \
+	  > $(BUILD)/rdr-tb/build.log 2>&1 || (tail -30 $(BUILD)/rdr-tb/build.log; exit 1)
+
+rdr-test-top: rdr-tb
+	$(PYTHON) dv/rdr/run_tests.py --sim $(BUILD)/rdr-tb/sim --build $(BUILD)/rdr-cases \
+	  --list dv/rdr/tests/lists/ci.txt
+
+rdr-selftest:
+	$(PYTHON) dv/rdr/model/selftest.py
+
+rdr-test: rdr-test-units rdr-test-top rdr-selftest
+
+# Radar targets: bit-exact frames, frame cycles against the model, the reference frame budget
+rdr-targets: rdr-tb
+	$(PYTHON) dv/rdr/run_tests.py --sim $(BUILD)/rdr-tb/sim --build $(BUILD)/rdr-targets \
+	  --list dv/rdr/tests/lists/targets.txt --targets

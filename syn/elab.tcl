@@ -1,9 +1,17 @@
-# Elaboration check of the synthesis build
+# Elaboration check of a synthesis build
 yosys -import
+
+# Pick the top, file list and include folders, the NPU by default
+set top wf_npu_top
+set list_file rtl/synth.f
+set includes {rtl/include}
+if {[info exists ::env(WF_ELAB_TOP)]} { set top $::env(WF_ELAB_TOP) }
+if {[info exists ::env(WF_ELAB_LIST)]} { set list_file $::env(WF_ELAB_LIST) }
+if {[info exists ::env(WF_ELAB_INC)]} { set includes $::env(WF_ELAB_INC) }
 
 # Read the synthesis file list
 set sources {}
-set list [open rtl/synth.f r]
+set list [open $list_file r]
 foreach line [split [read $list] "\n"] {
   set line [string trim $line]
   if {$line ne "" && ![string match "#*" $line] && ![string match "+*" $line]} {
@@ -12,8 +20,11 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 
-read_slang -DWF_ASIC -I rtl/include syn/ihp_blackbox.v {*}$sources --top wf_npu_top
-hierarchy -check -top wf_npu_top
+set include_args {}
+foreach dir $includes { lappend include_args -I $dir }
+
+read_slang -DWF_ASIC {*}$include_args syn/ihp_blackbox.v {*}$sources --top $top
+hierarchy -check -top $top
 yosys proc
 
 # Fail on initial values, which synthesis would drop
