@@ -93,13 +93,14 @@ Constraint         Value     Applies to
 clock period       12.5 ns   port ``clk`` (80 MHz)
 max IO delay       3.75 ns   every input and output port (30 %)
 min IO delay       0.625 ns  every input and output port (5 %)
-false path         none      from port ``rst_n``, top ``wf_npu_top`` only
+false path         none      from port ``rst_n``, tops ``wf_npu_top`` and
+                             ``wf_rdr_top`` only
 ================== ========= ==============================================
 
 The false path is the only timing exception. The reset input of
-``wf_npu_top`` is asynchronous and only enters ``wf_reset_sync``, whose two
-flops take care of metastability, so no path from it can be timed against
-``clk``. A unit's ``rst_n`` comes from that synchronizer, so in a unit run it
+``wf_npu_top`` and of ``wf_rdr_top`` is asynchronous and only enters
+``wf_reset_sync``, whose two flops take care of metastability, so no path
+from it can be timed against ``clk``. A unit's ``rst_n`` comes from that synchronizer, so in a unit run it
 is an ordinary input with both IO delays, and the layout checks its recovery
 and removal.
 
@@ -361,3 +362,105 @@ repair of the flow after clock tree synthesis.
 These figures are taken before placement, with an ideal clock and no wire
 load. The whole block has not been placed or routed, so its timing with
 wires, clock skew and the flow's buffer trees has not been measured.
+
+Radar chain
+~~~~~~~~~~~
+
+The radar chain is synthesized and timed with the same target, flow and
+constraints as the NPU. Name its top to run it:
+
+.. code-block:: sh
+
+   make synth BUILD=/path/to/build SYNTH_TOP=wf_rdr_top SYNTH_CORES=2
+
+When ``SYNTH_TOP`` names a ``wf_rdr_*`` module, ``syn/config.mk`` reads
+``rtl/rdr/synth.f`` with ``rtl/rdr/include`` and ``rtl/include`` on the
+include path, sets ``SYNTH_MEMORY_MAX_BITS`` back to 4,096 and gives the
+flow the radar's SRAM macros. For ``wf_rdr_top`` the nine units are kept as
+modules (``SYNTH_KEEP_MODULES``) and everything inside a unit is flattened,
+so ABC maps each unit in one piece and the unit table splits the netlist by
+unit. The reset synchronizer and the seven clock gates sit at the top and
+get rows of their own. A single radar unit named as the top is flattened
+like any other unit.
+
+========================================== ===== ==============================
+Macro                                      Count Memory
+========================================== ===== ==============================
+``RM_IHPSG13_1P_1024x32_c2_bm_bist``       8     cube banks (``u_cube``)
+``RM_IHPSG13_1P_4096x16_c3_bm_bist``       1     map memory (``u_pow``)
+``RM_IHPSG13_2P_256x16_c2_bm_bist``        4     row buffer lanes (``u_pow``)
+``RM_IHPSG13_2P_256x32_c2_bm_bist``        4     detection FIFO (``u_cfar``, 2)
+                                                 and DMA read buffer
+                                                 (``u_dma``, 2)
+``RM_IHPSG13_1P_256x16_c2_bm_bist``        1     CFAR flag memory (``u_cfar``)
+``RM_IHPSG13_2P_64x32_c2``                 2     DMA write buffer (``u_dma``)
+``RM_IHPSG13_1P_64x64_c2_bm_bist``         1     range window table (``u_win``)
+========================================== ===== ==============================
+
+The two-port shapes of depth 512 and 1024 that ``wf_sram_dp`` supports are
+not used by the radar and are not given to the flow. Every other array is
+built from flops. The largest are the six twiddle ROMs of the FFT (256 x 16,
+4,096 bits, two in each twiddle multiplier) and the delay line of FFT stage
+0 (127 x 32, 4,064 bits), so no memory outside a macro is above 4,096 bits.
+The twiddle table is written as two case statements because Yosys infers
+each case statement as a ROM, and a single 256 x 32 table (8,192 bits) is
+refused by the flow.
+
+The figures below come from ``make synth`` with ``SYNTH_CORES=2``. Yosys
+took 9 minutes and ``syn/sta.tcl`` about one minute. Slacks are in ns, setup
+at the slow corner and hold at the fast corner, before placement and with no
+wire load. The clock gates (``u_dma_gate`` to ``u_ang_gate``) are summed in
+one row, with the worst slack of the seven.
+
+============== ========= ======= ============ ========= ======== ======= ======== =======
+Unit           Cells     Flops   Area (um2)   SRAM      Setup,   Hold,   Setup,   Hold,
+                                              (um2)     as syn.  as syn. buffered buffered
+============== ========= ======= ============ ========= ======== ======= ======== =======
+u_regs         517       103     9,653        0         6.832    0.177   6.832    0.177
+u_seq          8,680     1,879   162,224      0         5.716    0.171   5.716    0.171
+u_dma          8,555     1,853   168,075      297,775   6.702    -0.168  6.702    -0.168
+u_win          15,306    1,481   229,501      50,489    6.060    -0.101  6.060    -0.101
+u_fft          152,119   9,756   1,710,971    0         -53.230  0.176   0.588    0.176
+u_cube         4,607     828     89,676       1,121,462 4.910    -0.168  4.910    -0.168
+u_pow          18,350    3,094   303,933      487,691   6.181    -0.199  6.181    -0.199
+u_cfar         8,545     1,802   158,872      220,660   3.404    -0.209  3.404    -0.209
+u_ang          9,817     1,641   179,421      0         6.064    0.123   6.064    0.123
+u_reset_sync   2         2       98           0         12.069   0.123   12.069   0.123
+clock gates    7         0       189          0         8.476    0.225   8.862    0.225
+(top)          10        1       158          0         3.608    0.722   3.608    0.722
+**total**      226,515   22,440  3,012,771    2,178,077 -53.230  -0.209  0.588    -0.209
+============== ========= ======= ============ ========= ======== ======= ======== =======
+
+Setup passes in the fanout buffered view. The worst path runs from
+``seq_fft_log2m[1]`` in the sequencer to the output register of FFT stage 6
+(+0.588 ns) and has 28 logic cells and 71 buffers. The buffers are the
+two-load chains of the ABC speed script and take 7.6 ns of the path, and
+the logic cells 4.1 ns.
+
+As synthesized, only the FFT fails (-53.230 ns, 9,635 endpoints). Every
+failing path starts at one of four flops whose nets are not buffered:
+``win_fft_valid`` of the window unit, which becomes the FFT's advance enable
+on a net of 1,044 loads, and bit 0 of the delay line pointers of stages 0, 1
+and 2 (1,100 loads in stage 0 and 542 in stage 1). These paths have at most
+six logic cells, so they are a matter of buffering and are left to the
+buffer trees of the flow. If the layout does not close, register copies of the
+pointers and of ``win_fft_valid``, each driving a share of the loads, would
+remove them in the RTL.
+
+The FFT holds 57 % of the standard-cell area, and 80,958 of its cells are
+``sg13g2_buf_1`` cells of those chains. Its delay lines are flops with a
+read multiplexer and write decoder on a moving pointer. The area after the
+flow's buffer removal and repair has not been measured.
+
+Hold fails at 741 endpoints, all of them pins of SRAM macros (data, address
+and enable pins). The worst is the data input of the CFAR detection FIFO at
+-0.209 ns. As in the NPU, these are left to the hold repair of the flow after
+clock tree synthesis.
+
+Yosys warns during synthesis that the read data wires of three ring arrays
+in ``wf_rdr_ang`` (``ring_r``, ``ring_power`` and ``ring_margin``) have no
+driver. The warning comes from the second coarse pass of the hierarchical
+script. The final netlist has no undriven net, and the read multiplexers of
+these arrays are present in it.
+
+The radar chain has not been placed or routed.

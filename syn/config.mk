@@ -62,3 +62,32 @@ export SETUP_SLACK_MARGIN = 0.1
 export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# ---------------------------------------------------------------------------
+# Radar chain (wf_rdr_*)
+
+ifneq ($(filter wf_rdr_%,$(WF_TOP)),)
+
+# Read the radar file list
+WF_SOURCES := $(shell grep -v -e '^\s*$$' -e '^\s*[#+-]' $(WF_ROOT)/rtl/rdr/synth.f)
+export VERILOG_INCLUDE_DIRS = $(WF_ROOT)/rtl/rdr/include $(WF_ROOT)/rtl/include
+
+# Keep each unit of wf_rdr_top as a module and flatten everything inside it,
+# so that the timing script can split the netlist by unit.
+ifeq ($(WF_TOP),wf_rdr_top)
+export SYNTH_KEEP_MODULES = wf_rdr_regs wf_rdr_seq wf_rdr_dma wf_rdr_win wf_rdr_fft \
+                            wf_rdr_cube wf_rdr_pow wf_rdr_cfar wf_rdr_ang
+endif
+
+# Restore the default memory limit, because no radar array needs more
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# Add the radar SRAM macros
+WF_SRAMS = RM_IHPSG13_1P_64x64_c2_bm_bist \
+           RM_IHPSG13_1P_256x16_c2_bm_bist \
+           RM_IHPSG13_1P_1024x32_c2_bm_bist \
+           RM_IHPSG13_1P_4096x16_c3_bm_bist \
+           RM_IHPSG13_2P_64x32_c2 \
+           RM_IHPSG13_2P_256x16_c2_bm_bist \
+           RM_IHPSG13_2P_256x32_c2_bm_bist
+endif

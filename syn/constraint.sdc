@@ -17,9 +17,10 @@ set_input_delay -clock clk -min $io_min_delay $input_ports
 set_output_delay -clock clk -max $io_max_delay $output_ports
 set_output_delay -clock clk -min $io_min_delay $output_ports
 
-# Exclude the asynchronous reset input of the whole block, because it only
-# enters the reset synchronizer, whose two flops remove the metastability.
-# A unit's rst_n comes from that synchronizer and is timed like any input.
-if {[current_design] eq "wf_npu_top"} {
+# Exclude the asynchronous reset input of the whole NPU or radar chain,
+# because it only enters the reset synchronizer, whose two flops remove the
+# metastability. A unit's rst_n comes from that synchronizer and is timed
+# like any input.
+if {[current_design] in {wf_npu_top wf_rdr_top}} {
   set_false_path -from [get_ports rst_n]
 }

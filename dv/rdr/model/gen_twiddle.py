@@ -44,19 +44,23 @@ def render(table):
         "  output reg [RDR_TWIDDLE_W-1:0] twiddle_re;",
         "  output reg [RDR_TWIDDLE_W-1:0] twiddle_im;",
         "",
-        "  // Look up W(k) as {re, im}",
-        "  always @(*) begin",
-        "    case (twiddle_index)",
+        "  // Look up each part of W(k) in a table of its own. Yosys infers every case",
+        "  // statement as a ROM, and ORFS refuses an inferred memory above 4,096 bits.",
     ]
-    for index, (w_re, w_im) in enumerate(table):
-        lines.append(f"      8'd{index}: {{twiddle_re, twiddle_im}} = {{{literal(w_re)}, {literal(w_im)}}};")
-    lines += [
-        "      default: {twiddle_re, twiddle_im} = {16'h7FFF, 16'h0000};",
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-    ]
+    for part, name, default in ((0, "twiddle_re", 0x7FFF), (1, "twiddle_im", 0x0000)):
+        lines += [
+            "  always @(*) begin",
+            "    case (twiddle_index)",
+        ]
+        for index, entry in enumerate(table):
+            lines.append(f"      8'd{index}: {name} = {literal(entry[part])};")
+        lines += [
+            f"      default: {name} = {literal(default)};",
+            "    endcase",
+            "  end",
+            "",
+        ]
+    lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
 
