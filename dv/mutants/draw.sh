@@ -3,9 +3,21 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/mutants.tsv
+# The NPU's table by default; MUTANT_DIR selects another block's folder
+mutant_dir=${MUTANT_DIR:-dv/mutants}
+table=$mutant_dir/mutants.tsv
 want=${1:-30}
 seed=${2:-wilberforce}
+if [ "$mutant_dir" = dv/mutants ]; then
+  file_list=rtl/synth.f
+  file_prefix=rtl/wf_
+else
+  file_list=rtl/rdr/synth.f
+  file_prefix=rtl/rdr/wf_rdr_
+  # Generated constant tables are not hand-written logic
+  skip_files='wf_rdr_twiddle.v|wf_rdr_log2.v'
+fi
+rdr_top_case=${RDR_MUTANT_CASE:-frame_basic}
 
 # Count the live rows of each kind, whose old text is still in its file
 live_control=0
@@ -30,7 +42,7 @@ fi
 
 # List candidate lines: logic statements of unit RTL with an applicable operator
 candidates=$(mktemp)
-for file in $(grep -v '^#' rtl/synth.f | grep '^rtl/wf_'); do
+for file in $(grep -v '^#' "$file_list" | grep "^$file_prefix" | grep -Ev "${skip_files:-^$}"); do
   awk -v f="$file" '
     /^[ \t]*\/\// { next }
     /^[ \t]*(input|output|wire|reg|localparam|parameter|module|endmodule|`|integer|genvar)/ { next }
@@ -53,6 +65,8 @@ for kind in control data; do
   need=need_$kind
   # Leave out lines already in the table, matched by file and text
   tail -n +2 "$table" | awk -F'\t' '{ print $2 "\t" $5 }' > "$drawn"
+  # Keep the seen list non-empty, since awk reads an empty first file as the second
+  echo "(none)" >> "$drawn"
   awk -F'\t' 'NR==FNR { seen[$0] = 1; next }
     { text = $3; sub(/^[ \t]+/, "", text); if (!(($1 "\t" text) in seen)) print }' "$drawn" \
     "$candidates.$kind" \
@@ -79,6 +93,9 @@ done
 # Number the rows and name the test that must catch each one
 while IFS=$'\t' read -r file line kind old new; do
   case $(basename "$file") in
+    wf_rdr_fft*) test=rdr-unit-fft ;;
+    wf_rdr_cfar*) test=rdr-unit-cfar ;;
+    wf_rdr_*) test=rdr-top:$rdr_top_case ;;
     wf_tenc*) test=unit-tenc ;;
     wf_spad* | wf_sram*) test=unit-spad ;;
     wf_pe* | wf_hist* | wf_addtree* | wf_clk_gate*) test=unit-pe ;;

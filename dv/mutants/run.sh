@@ -2,10 +2,17 @@
 # Mutant runner
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=${BUILD:-$root/build}/mutants
-table=$root/dv/mutants/mutants.tsv
-waivers=$root/dv/mutants/eqy/waivers.tsv
-open_rows=$root/dv/mutants/open.tsv
+# The NPU's table by default; MUTANT_DIR selects another block's folder
+mutant_dir=${MUTANT_DIR:-dv/mutants}
+if [ "$mutant_dir" = dv/mutants ]; then
+  build=${BUILD:-$root/build}/mutants
+else
+  build=${BUILD:-$root/build}/$(basename "$(dirname "$mutant_dir")")-mutants
+fi
+table=$root/$mutant_dir/mutants.tsv
+waivers=$root/$mutant_dir/eqy/waivers.tsv
+open_rows=$root/$mutant_dir/open.tsv
+joined=$root/$mutant_dir/joined.txt
 proofs=${MUTANT_PROOFS:-$build/proofs}
 jobs=${MUTANT_JOBS:-2}
 timeout=${MUTANT_TIMEOUT:-900}
@@ -40,6 +47,24 @@ run_test() {
         UNIT_OPT="$opt" > "$log" 2>&1
       status=$?
       judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
+      ;;
+    rdr-unit-*)
+      timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" \
+        UNIT_OPT="$opt" > "$log" 2>&1
+      status=$?
+      judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
+      ;;
+    rdr-top:*)
+      local case_name=${test#rdr-top:}
+      timeout "$timeout" make -C "$dir" rdr-tb BUILD="$dir/build" JOBS="$make_jobs" \
+        TOP_OPT="$opt" > "$log" 2>&1
+      status=$?
+      if [ $status -eq 0 ]; then
+        timeout "$timeout" python3 "$dir/dv/rdr/run_tests.py" --sim "$dir/build/rdr-tb/sim" \
+          --build "$dir/build/rdr-cases" "$case_name" >> "$log" 2>&1
+        status=$?
+      fi
+      judge "$status" "$dir/build/rdr-tb/sim" "$dir/build/rdr-tb/build.log" "$log"
       ;;
     top:*)
       local name=${test#top:}
@@ -86,8 +111,12 @@ run_row() {
   local dir=$build/m$id verdict found start=$SECONDS
   make_copy "$dir"
 
-  # Find the old text, with the line number only as a hint
-  if ! found=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"); then
+  # Find the old text, with the line number only as a hint. A row whose
+  # test has not joined CI yet is listed and not run.
+  if [ -f "$joined" ] && ! grep -qx "$test" "$joined"; then
+    verdict=waiting
+    found=$line
+  elif ! found=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"); then
     verdict=gone
     found=$line
   elif cmp -s "$root/$file" "$dir/$file"; then
@@ -186,7 +215,7 @@ echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt$(com
 # compiler cache with the unchanged modules.
 if [ "$baseline" = 1 ]; then
   tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only) { print $7 }' |
-    sort -u | xargs -P "$jobs" -I{} bash "$0" --base {}
+    sort -u | { if [ -f "$joined" ]; then grep -Fx -f "$joined"; else cat; fi; } | xargs -P "$jobs" -I{} bash "$0" --base {}
 fi
 
 # Run the rows, several at a time
@@ -205,10 +234,14 @@ killed=$(grep -c "	killed	" "$build/results.tsv")
 accepted=$(grep -c "	survived-equivalent	\|	survived-waived	" "$build/results.tsv")
 survived=$(grep -c "	survived	\|	survived-unproved	" "$build/results.tsv")
 open=$(grep -c "	survived-open	" "$build/results.tsv")
-live=$((rows - gone))
+waiting=$(grep -c "	waiting	" "$build/results.tsv")
+live=$((rows - gone - waiting))
 other=$((live - killed - accepted - survived - open))
 echo "mutants: $live live rows, $gone with their line gone, $killed killed," \
   "$accepted equivalent or waived, $survived survived, $other not judged, $((SECONDS - start))s"
+if [ "$waiting" -gt 0 ]; then
+  echo "mutants: $waiting rows wait for their unit's tests to join CI ($mutant_dir/joined.txt)"
+fi
 
 # Survivors of rows drawn after their unit's tests were written stay in the
 # table as known issues (dv/mutants/open.tsv) and are reported, not counted
@@ -219,7 +252,7 @@ fi
 
 # A table short of live rows fails as one check until draw.sh adds rows
 short=0
-if [ -z "$only" ] && [ "$live" -lt "$want_rows" ]; then
+if [ -z "$only" ] && [ "$((live + waiting))" -lt "$want_rows" ]; then
   echo "mutants: only $live live rows of $want_rows, run dv/mutants/draw.sh to add rows"
   short=1
 fi
