@@ -264,8 +264,13 @@ RDR_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --output-split 20000 -j $(JOBS)
 RDR_UNITS := fft cfar
 
+# Every radar build that runs tests carries the coverage counters, as the NPU's do
+RDR_COVERAGE := $(BUILD)/rdr-coverage
+RDR_COVERAGE_FLAGS = $(COVERAGE_FLAGS) dv/coverage/coverage.vlt dv/rdr/coverage/coverage.vlt
+
 .PHONY: rdr-lint rdr-lint-sim rdr-lint-asic rdr-elab rdr-tb rdr-test-top rdr-test-units \
-        rdr-selftest rdr-targets rdr-test
+        rdr-selftest rdr-targets rdr-test rdr-tb-cov rdr-test-top-cov rdr-coverage-report \
+        rdr-coverage rdr-formal
 
 rdr-lint: rdr-lint-sim rdr-lint-asic
 
@@ -290,16 +295,16 @@ rdr-elab:
 # and a vector generator gen.py that writes its stimulus and expected values
 rdr-unit-%:
 	@mkdir -p $(BUILD)/rdr-unit-$*
-	@rm -f $(BUILD)/rdr-unit-$*/sim $(BUILD)/rdr-unit-$*/run.log
+	@rm -f $(BUILD)/rdr-unit-$*/sim $(BUILD)/rdr-unit-$*/run.log $(BUILD)/rdr-unit-$*/coverage.dat
 	@echo "rdr unit $*: writing vectors"
 	$(PYTHON) dv/rdr/unit/$*/gen.py --out $(BUILD)/rdr-unit-$*
 	@echo "rdr unit $*: building"
-	$(VERILATOR) $(RDR_VFLAGS) -CFLAGS $(UNIT_OPT) --top-module tb_rdr_$* -Mdir $(BUILD)/rdr-unit-$* \
-	  -f dv/rdr/unit/$*/files.f dv/rdr/unit/$*/tb_rdr_$*.sv -o sim > $(BUILD)/rdr-unit-$*/build.log 2>&1 \
-	  || (tail -30 $(BUILD)/rdr-unit-$*/build.log; exit 1)
+	$(VERILATOR) $(RDR_VFLAGS) -CFLAGS $(UNIT_OPT) $(RDR_COVERAGE_FLAGS) --top-module tb_rdr_$* \
+	  -Mdir $(BUILD)/rdr-unit-$* -f dv/rdr/unit/$*/files.f dv/rdr/unit/$*/tb_rdr_$*.sv -o sim \
+	  > $(BUILD)/rdr-unit-$*/build.log 2>&1 || (tail -30 $(BUILD)/rdr-unit-$*/build.log; exit 1)
 	@echo "rdr unit $*: running"
 	cd $(BUILD)/rdr-unit-$* && ./sim +verilator+rand+reset+2 +verilator+seed+1 +vectors=$(BUILD)/rdr-unit-$* \
-	  | tee run.log
+	  +verilator+coverage+file+coverage.dat | tee run.log
 	@grep -q "TEST PASSED" $(BUILD)/rdr-unit-$*/run.log
 
 rdr-test-units:
@@ -323,6 +328,54 @@ rdr-test-top: rdr-tb
 	$(PYTHON) dv/rdr/run_tests.py --sim $(BUILD)/rdr-tb/sim --build $(BUILD)/rdr-cases \
 	  --list dv/rdr/tests/lists/ci.txt
 
+# The case list on the instrumented build, which gives the verdicts of rdr-test-top and one
+# coverage file per case
+rdr-tb-cov:
+	@mkdir -p $(RDR_COVERAGE)/tb
+	@echo "rdr coverage: building the top-level testbench"
+	$(VERILATOR) $(RDR_VFLAGS) -CFLAGS $(TOP_OPT) $(RDR_COVERAGE_FLAGS) --top-module tb_rdr_top \
+	  -Mdir $(RDR_COVERAGE)/tb -f rtl/rdr/sim.f -f dv/rdr/checkers/checkers.f -f dv/rdr/tb/tb.f -o sim \
+	  > $(RDR_COVERAGE)/tb/build.log 2>&1 || (tail -30 $(RDR_COVERAGE)/tb/build.log; exit 1)
+
+rdr-test-top-cov: rdr-tb-cov
+	rm -rf $(RDR_COVERAGE)/cases/run
+	$(PYTHON) dv/rdr/run_tests.py --sim $(RDR_COVERAGE)/tb/sim --build $(RDR_COVERAGE)/cases \
+	  --list dv/rdr/tests/lists/ci.txt --plusarg +verilator+coverage+file+coverage.dat
+
+# Merge the files of the passing unit and case runs over rtl/rdr
+rdr-coverage-report:
+	$(PYTHON) dv/coverage/report.py --rtl rtl/rdr/ --sim-log-only \
+	  --exclusions dv/rdr/coverage/exclusions.txt --cover-reasons dv/rdr/coverage/cover_reasons.txt \
+	  --min $(COVERAGE_MIN) --out $(RDR_COVERAGE)/report $(BUILD)/rdr-unit-*/coverage.dat \
+	  $(RDR_COVERAGE)/cases/run/*/coverage.dat
+
+rdr-coverage:
+	-$(MAKE) --no-print-directory rdr-test-units
+	-$(MAKE) --no-print-directory rdr-test-top-cov
+	$(MAKE) --no-print-directory rdr-coverage-report
+
+# Radar proofs, the longest first, FORMAL_JOBS at a time
+RDR_FORMAL_PROOFS := wf_rdr_dma_rd wf_rdr_det_fifo wf_rdr_dma_wr wf_rdr_seq_queue wf_rdr_seq_credit
+
+rdr-formal:
+	@mkdir -p $(BUILD)/rdr-formal
+	@rm -f $(BUILD)/rdr-formal/*.verdict
+	@echo $(RDR_FORMAL_PROOFS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} $(MAKE) --no-print-directory rdr-formal-{}
+	@pass=0; fail=0; \
+	for proof in $(RDR_FORMAL_PROOFS); do \
+	  if grep -qx PASS $(BUILD)/rdr-formal/$$proof.verdict 2> /dev/null; \
+	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+rdr-formal-%:
+	@mkdir -p $(BUILD)/rdr-formal
+	@echo "rdr formal $*: running"
+	@if (cd dv/rdr/formal && sby -f --prefix $(BUILD)/rdr-formal/$* $*.sby) > $(BUILD)/rdr-formal/$*.log 2>&1; \
+	then echo "rdr formal $*: PASS"; echo PASS > $(BUILD)/rdr-formal/$*.verdict; \
+	else echo "rdr formal $*: FAIL"; grep -E "summary|DONE" $(BUILD)/rdr-formal/$*.log | tail -8; \
+	  echo FAIL > $(BUILD)/rdr-formal/$*.verdict; fi
+
 rdr-selftest:
 	$(PYTHON) dv/rdr/model/selftest.py
 
@@ -332,3 +385,9 @@ rdr-test: rdr-test-units rdr-test-top rdr-selftest
 rdr-targets: rdr-tb
 	$(PYTHON) dv/rdr/run_tests.py --sim $(BUILD)/rdr-tb/sim --build $(BUILD)/rdr-targets \
 	  --list dv/rdr/tests/lists/targets.txt --targets
+
+# Radar mutants: the rows of dv/rdr/mutants/mutants.tsv whose test is listed in
+# dv/rdr/mutants/joined.txt, each against its test
+.PHONY: rdr-mutants
+rdr-mutants:
+	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=dv/rdr/mutants bash dv/mutants/run.sh

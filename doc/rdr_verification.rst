@@ -321,11 +321,13 @@ errors in a queued frame, an error on the first read after a completed
 frame, an AXI error and an abort in each pass, an abort while idle with and
 without a queued frame, slow chirp ticks, abort and read error with ticks
 running, credit debt and CREDIT_CLR, credit overflow while idle and in a
-running frame, reset in each pass, the abort, idle, reset procedure on a
-live bus, APB reads in the first cycle after reset, ADC samples and map rows
-that wrap at 2^32, the reference frame with few detections, with every cell
-detected and with an angle pass longer than the CFAR pass, every descriptor
-check code at its limit and one past it, and 24 random frames.
+running frame, reset in each pass including the status record pass, the
+abort, idle, reset procedure on a live bus, APB reads in the first cycle
+after reset, ADC samples and map rows that wrap at 2^32, eight write bursts
+outstanding on a bus with latency 200 (``write_deep``), the reference frame
+with few detections, with every cell detected and with an angle pass longer
+than the CFAR pass, every descriptor check code at its limit and one past
+it, and 24 random frames.
 
 These are not covered by the cases:
 
@@ -333,7 +335,226 @@ These are not covered by the cases:
   status response, and FRAME_PUSH in the same cycle as a frame start. These
   need cycle-exact placement that the script language does not give.
 * A tick in the same cycle as CREDIT_CLR.
-* A reset during the status record pass.
+* FRAME_PUSH during a drain. No scenario of the case generator pushes
+  between an error or abort and the end of its drain.
+
+Coverage is measured on the runs that give the verdicts. The top-level
+testbench is built with line and user coverage (Verilator
+``--coverage-line --coverage-user``), the ci list runs on that build with
+every case writing its own ``coverage.dat``, and the FFT and CFAR unit
+testbenches carry the same counters. The report merges the files of the
+passing runs only and counts the files under ``rtl/rdr``. The testbench,
+the unit testbenches and the checkers are left out by
+``dv/rdr/coverage/coverage.vlt``.
+
+======================================== =====================================
+Command                                  Does
+======================================== =====================================
+``make rdr-test-top-cov BUILD=dir``      builds the instrumented testbench and
+                                         runs the ci list on it
+``make rdr-test-units BUILD=dir``        runs the FFT and CFAR unit
+                                         testbenches, which write their own
+                                         coverage files
+``make rdr-coverage-report BUILD=dir``   merges the files and judges them
+``make rdr-coverage BUILD=dir``          runs the three in turn
+======================================== =====================================
+
+The report fails when lines or branches are below 90%, or when a cover
+point is missed without a reason in ``dv/rdr/coverage/cover_reasons.txt``.
+It writes the merged file, an annotated source tree and ``coverage.txt``,
+with one row per RTL file, least covered first.
+
+Every exclusion in ``dv/rdr/coverage/exclusions.txt`` carries its reason.
+They are the unreachable defaults of three fully decoded case statements,
+the CFAR branch for a pass with both DIR bits clear (the descriptor check
+rejects it), and the twiddle table entries that no multiplier addresses.
+A multiplier reads index (h + 2q) i2 with i2 below 64, so only the indices
+i2, 2 i2 and 3 i2 are read, and 260 of the 518 line points of the generated
+table are excluded.
+
+The cover points are in ``dv/rdr/checkers/wf_rdr_cover.sv``, bound into
+``wf_rdr_top``. Each is written out on its own, because Verilator merges
+the points of a generate loop into one counter.
+
+========================================== ==============================================
+Points                                     Hit when
+========================================== ==============================================
+``c_abort_*`` (6)                          an abort is reported while idle and in each of
+                                           the five passes
+``c_rd_err_*`` (3)                         a read error is reported in the window and
+                                           range passes, and for a queued descriptor
+``c_wr_err_*`` (3)                         a write error is reported in the Doppler, CFAR
+                                           and status passes
+``c_bad_n`` to ``c_det_max`` (12)          each descriptor check code 0x10 to 0x1B is
+                                           reported
+``c_refuse_*`` (3)                         FRAME_PUSH is refused with the queue full,
+                                           during a drain, and while ERROR or ABORT is
+                                           pending
+``c_two_queued``                           two frames are queued
+``c_debt_paid``                            a tick pays DEBT
+``c_credit_overflow``                      a tick is lost at 65,535
+``c_doppler_row_wait``                     a Doppler range bin waits for a map row credit
+``c_fft_input_gap``                        the FFT input has a gap inside a transform
+``c_size_change``                          a transform enters the FFT with another size
+                                           than the one before it
+``c_det_overflow``                         a CFAR pass ends with FOUND above MAXDET
+``c_perchan_c*`` (3)                       a per-channel map with C = 2, 3 and 4
+``c_map8``, ``c_map16``, ``c_centre``      INT8 and INT16 maps, and CENTRE set
+``c_dir_*``, ``c_mode_*`` (6)              a CFAR pass starts in each direction and each
+                                           mode
+``c_peak_reject``                          the peak check rejects a cell that passes the
+                                           threshold
+``c_read_page_split``                      a read burst ends at a 4 KiB boundary short of
+                                           16 beats and the next starts there
+``c_read_bursts_8``, ``c_write_bursts_8``  8 reads and 8 writes are outstanding
+``c_reset_*`` (5)                          the reset is asserted in each of the five
+                                           passes
+========================================== ==============================================
+
+The results below were taken on the ci list of 97 cases (seed 1) and the two
+unit testbenches, all 99 runs passing. In CI the step "radar top tests"
+(instrumented build and the ci list) took 100 seconds and "radar coverage"
+3 seconds.
+
+=============== ========================= ==================================
+Measure         Result                    Requirement
+=============== ========================= ==================================
+Lines           1,946 of 1,950 (99.8%)    at least 90%
+Branches        3,564 of 3,629 (98.2%)    at least 90%
+Cover points    54 of 55 hit              every point hit or given a reason
+=============== ========================= ==================================
+
+The cover point that is missed is ``c_refuse_drain``, for the reason given
+above under the cases not covered. The four lines missed are the ``else``
+line of the CFAR direction decode, the INT16 upper limit of the map level
+(no case drives it), the default of the APB address decode (no case
+accesses an unmapped offset), and the withdrawal of a descriptor fetch when
+ENABLE is cleared before its command is presented. Most missed branches are
+saturation and rotation arms of the FFT stages at sizes and scalings that
+the cases do not reach.
+
+Proofs
+------
+
+The proofs are SymbiYosys setups in ``dv/rdr/formal``, one ``.sby`` file per
+unit with its harness (``*_formal.sv``) and its properties
+(``*_props.sv``). Yosys reads them with ``read_slang``, which takes
+immediate assertions, so every property is written there as an immediate
+assertion and once more as a concurrent assertion in a checker bound into
+the same module, which runs in every Verilator build of the testbench.
+``make rdr-formal`` runs every proof, two at a time, and prints
+``formal: N passed, N failed``. ``make rdr-formal-NAME`` runs one.
+
+Each harness starts the unit in reset and then drives its inputs freely,
+within the rules its real neighbours keep. The DMA harnesses answer in
+order as an AXI slave, with random ready and valid, and number every beat,
+so that a lost, repeated or reordered beat changes the data. To keep the
+solver within the CI time the read harness gives at most six commands of
+1 to 40 beats, and the write harness two map row commands of 1 to 40 beats,
+two status records and ten detection records, all in the low 16 KiB, which
+still crosses 4 KiB boundaries. The read engine's buffer SRAM is replaced in
+its proof by a model that keeps only the low byte of each beat, which
+carries the beat number. Neither DMA proof drives a flush or a clear.
+
+===================== =============== ============================================== ================
+Proof                 Task            Properties                                     Method
+===================== =============== ============================================== ================
+``wf_rdr_dma_rd``     ``address``     read bursts of at most 16 beats inside one 4   BMC, depth 14
+                                      KiB page, each starting where the last ended,
+                                      adding up to exactly the command's beats
+``wf_rdr_dma_rd``     ``data``        at most 8 read bursts outstanding, every beat  BMC, depth 16
+                                      taken into the buffer, beats delivered in
+                                      arrival order, none lost or repeated, with the
+                                      command's destination and LAST on its final
+                                      beat, idle only when all are delivered
+``wf_rdr_dma_wr``     ``address``     write burst length, 4 KiB page and address     BMC, depth 16
+                                      order as for reads
+``wf_rdr_dma_wr``     ``data``        a burst addressed only once its data is held,  BMC, depth 16
+                                      every command's beats sent once in command
+                                      order with each source's data in order, WLAST
+                                      on the last beat of every burst, idle only
+                                      when every response is in
+``wf_rdr_dma_wr``     ``outstanding`` at most 8 write bursts outstanding, which the  BMC, depth 24
+                                      harness reaches in cycle 20
+``wf_rdr_det_fifo``   ``bmc``         a pass of at most MAXDET detections never      BMC, depth 24
+                                      finds the detection FIFO full, detections
+                                      leave in push order, each once, the level
+                                      counts every one held, and a held one is shown
+                                      within 3 cycles
+``wf_rdr_seq_queue``  ``prove``       against a reference queue of two entries: a    k-induction,
+                                      push is refused exactly when blocked,          depth 6, closes
+                                      discarding or full after a pop in the same
+                                      cycle, and frames leave in push order with
+                                      their own address and frame number, none lost
+                                      or repeated
+``wf_rdr_seq_credit`` ``prove``       COUNT and DEBT follow the balance COUNT -      k-induction,
+                                      DEBT, raised by ticks and lowered by takes and depth 4, closes
+                                      settles, limited to 65,535, COUNT and DEBT are
+                                      never both held, and CREDIT_OVF is set exactly
+                                      for a tick counted at 65,535
+===================== =============== ============================================== ================
+
+A bounded proof covers every trace from reset up to its depth and says
+nothing beyond it. The read engine's first burst is on the bus in cycle 5,
+so the depths above take each engine through several bursts, page splits
+and returned beats. The sequencer harnesses take the credit only when one
+is held and never in a settle cycle, leave at most 64 chirps unused, start
+a frame only from a checked head and never start and discard together, as
+the sequencer does. The detection FIFO proof runs the FIFO that the CFAR
+unit uses, at 8 entries instead of 256 with MAXDET at most 8, and models the
+MAXDET cut of the CFAR unit in its harness, so it fills and wraps the FIFO
+within its depth. It starts a pass only once the angle unit has taken every
+detection, as the frame order guarantees.
+
+The concurrent assertions are in these checkers:
+
+=================================== =======================================
+Checker                             Bound into
+=================================== =======================================
+``wf_rdr_dma_rd_chk.sv``            ``wf_rdr_dma_rd``
+``wf_rdr_dma_wr_chk.sv``            ``wf_rdr_dma_wr``
+``wf_rdr_seq_queue_chk.sv``         ``wf_rdr_seq_queue``
+``wf_rdr_det_fifo_chk.sv``          ``wf_rdr_cfar``, with the FIFO room and
+                                    the MAXDET limit in
+                                    ``wf_rdr_cfar_chk.sv``
+``wf_rdr_seq_credit_chk.sv``        ``wf_rdr_seq_credit``, with the credit
+                                    arithmetic, the exclusion of COUNT and
+                                    DEBT and the take from an empty counter
+                                    in ``wf_rdr_seq_chk.sv``
+=================================== =======================================
+
+In simulation the DMA checkers clear their scoreboards at every flush and
+clear and hold their checks while it lasts, so a drain is checked only for
+its burst shapes and outstanding counts.
+
+``make rdr-formal`` passes all five proofs (eight tasks) in 161 seconds as
+the CI step "radar formal", with two proofs at a time. The times below are
+each task's own in that run.
+
+===================== =============== ======== ========
+Proof                 Task            Result   Seconds
+===================== =============== ======== ========
+``wf_rdr_dma_rd``     ``address``     pass     125
+``wf_rdr_dma_rd``     ``data``        pass     9
+``wf_rdr_dma_wr``     ``address``     pass     114
+``wf_rdr_dma_wr``     ``data``        pass     84
+``wf_rdr_dma_wr``     ``outstanding`` pass     83
+``wf_rdr_det_fifo``   ``bmc``         pass     45
+``wf_rdr_seq_queue``  ``prove``       pass     1
+``wf_rdr_seq_credit`` ``prove``       pass     0
+===================== =============== ======== ========
+
+To show that the proofs can fail, these tasks were run once against a copy
+with one fault put in, and none of them passed: the read engine's
+``address`` task with a burst that crosses 4 KiB, its ``data`` task with
+LAST on a wrong beat and with a ninth outstanding burst, the write engine's
+``address`` task with a burst not cut at the page end, its ``data`` task
+with a burst addressed at its first beat, its ``outstanding`` task with its
+limit removed, the queue with a push judged before the pop, the credits
+with overflow flagged at 65,534, and the detection FIFO with a ninth
+detection allowed into 8 entries. The same 4 KiB fault in a full testbench
+build failed 65 of the 97 ci cases, 50 of them first on
+``wf_rdr_dma_rd_chk``.
 
 Results
 -------

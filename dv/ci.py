@@ -74,7 +74,10 @@ def main():
 
     # Drop coverage files of earlier runs, so the report reads only this run's
     shutil.rmtree(os.path.join(BUILD, "coverage"), ignore_errors=True)
+    shutil.rmtree(os.path.join(BUILD, "rdr-coverage"), ignore_errors=True)
     for path in glob.glob(os.path.join(BUILD, "unit-*", "coverage.dat")):
+        os.remove(path)
+    for path in glob.glob(os.path.join(BUILD, "rdr-unit-*", "coverage.dat")):
         os.remove(path)
 
     # Run lint, elaboration, tests, coverage, proofs and mutants in turn. The
@@ -91,6 +94,14 @@ def main():
         ("formal", make + ["formal"], 1800),
         ("coverage", make + ["coverage-report"], 600),
         ("mutants", make + ["mutants"], 3600),
+        ("radar lint", make + ["-j2", "rdr-lint"], 900),
+        ("radar elab", make + ["rdr-elab"], 900),
+        ("radar unit tests", make + ["rdr-test-units"], 1200),
+        ("radar top tests", make + ["rdr-test-top-cov"], 1800),
+        ("radar model self-test", make + ["rdr-selftest"], 600),
+        ("radar formal", make + ["rdr-formal"], 1800),
+        ("radar coverage", make + ["rdr-coverage-report"], 600),
+        ("radar mutants", make + ["rdr-mutants"], 2400),
     ]
     units_passed = False
     for name, cmd, timeout in steps:

@@ -18,7 +18,7 @@ def last_line(path):
     return lines[-1] if lines else ""
 
 
-def run_passed(path):
+def run_passed(path, sim_log_only=False):
     """Judge the run that wrote a coverage file from the logs beside it."""
     folder = os.path.dirname(path)
     sim_log = os.path.join(folder, "sim.log")
@@ -26,7 +26,10 @@ def run_passed(path):
     unit_log = os.path.join(folder, "run.log")
     if os.path.isfile(sim_log):
         with open(sim_log, errors="replace") as handle:
-            passed = "TEST PASSED" in handle.read()
+            text = handle.read()
+        passed = "TEST PASSED" in text
+        if sim_log_only:
+            return passed and "%Error" not in text
         return passed and os.path.isfile(check_log) and last_line(check_log).startswith("PASS")
     if os.path.isfile(unit_log):
         with open(unit_log, errors="replace") as handle:
@@ -112,6 +115,9 @@ def main():
                         help="reasons for cover points that the tests do not hit")
     parser.add_argument("--min", type=float, required=True, help="lowest passing total in percent")
     parser.add_argument("--out", required=True, help="folder for the merged file and tables")
+    parser.add_argument("--rtl", default="rtl/", help="count only files under this folder")
+    parser.add_argument("--sim-log-only", action="store_true",
+                        help="judge case runs on sim.log alone, for runners that write no check.log")
     args = parser.parse_args()
 
     # Keep the hits of passing runs only
@@ -119,7 +125,7 @@ def main():
     for path in args.files:
         if not os.path.isfile(path):
             print(f"coverage: no coverage file {path}")
-        elif not run_passed(path):
+        elif not run_passed(path, args.sim_log_only):
             print(f"coverage: {path} left out, its run failed")
         else:
             passing.append(path)
@@ -145,7 +151,7 @@ def main():
     totals = {"line": [0, 0], "branch": [0, 0]}
     rows = []
     for name, points in sorted(read_info(info).items()):
-        if not name.startswith("rtl/"):
+        if not name.startswith(args.rtl):
             continue
         spans = ranges.get(name, [])
         entry = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
