@@ -52,7 +52,7 @@ run_test() {
       timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" \
         UNIT_OPT="$opt" > "$log" 2>&1
       status=$?
-      judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
+      judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$log"
       ;;
     rdr-top:*)
       local case_name=${test#rdr-top:}
@@ -97,6 +97,10 @@ judge() {
   elif [ "$status" -eq 124 ]; then
     echo timeout
   elif grep -q "TEST FAILED\|%Error" "$run_log" 2> /dev/null; then
+    echo killed
+  elif grep -q "std::bad_alloc\|Aborted\|Segmentation fault" "$run_log" 2> /dev/null; then
+    # A mutant that makes the simulation run away until it aborts is caught by
+    # the run ending without a verdict, as by the cycle watchdog
     echo killed
   elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$run_log" 2> /dev/null; then
     echo survived
@@ -182,7 +186,8 @@ prove() {
 # Run the real tree against one test
 run_base() {
   local test=$1
-  local dir=$build/base/$test verdict
+  # Keep colons out of the folder name, which make reads as a target separator
+  local dir=$build/base/${test//:/-} verdict
   make_copy "$dir"
   verdict=$(run_test "$dir" "$test")
   if [ "$verdict" = survived ]; then

@@ -53,11 +53,11 @@ def case_folder(folder):
     return None
 
 
-def generate(args, name):
-    """Generate one case; return (folder, error text)."""
+def generate(args, name, label):
+    """Generate one case into its own folder; return (folder, error text)."""
     if os.path.isdir(name) and case_folder(name):
         return os.path.abspath(case_folder(name)), ""
-    out = os.path.abspath(os.path.join(args.out, "cases", name))
+    out = os.path.abspath(os.path.join(args.out, "cases", label))
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
     result = subprocess.run([sys.executable, args.generator, name, "--out", out],
@@ -91,15 +91,16 @@ def run_case(args, name, plusargs, timeout):
     shown = os.path.basename(name.rstrip("/")) if os.path.isdir(name) else name
     result = {"name": " ".join([shown] + plusargs), "passed": False, "statuses": [],
               "regions": None, "reason": ""}
-    folder, problem = generate(args, name)
+    # Give each list entry its own folder, so one case run at two seeds never shares one
+    label = os.path.basename(name.rstrip("/")) + "".join(
+        "_" + w.lstrip("+").replace("=", "") for w in plusargs if w.startswith("+seed="))
+    folder, problem = generate(args, name, label)
     if folder is None:
         result["reason"] = problem
         result["seconds"] = time.time() - start
         return result
 
     # Run the simulation
-    label = os.path.basename(name.rstrip("/")) + "".join(
-        "_" + w.lstrip("+").replace("=", "") for w in plusargs if w.startswith("+seed="))
     out_dir = os.path.abspath(os.path.join(args.out, "run", label))
     shutil.rmtree(out_dir, ignore_errors=True)
     os.makedirs(out_dir)

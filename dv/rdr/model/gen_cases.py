@@ -725,6 +725,42 @@ def scenario_tick_debt(builder, case):
     expect_outputs(builder, fresh)
 
 
+def scenario_tick_settle(builder, case):
+    """Abort a frame while COUNT holds all its unused credits, then a fresh frame."""
+    frames = new_frames(builder, case)
+    failing, fresh = frames[0], frames[1]
+    chain = model.Chain(builder.mem.copy())
+    builder.setup()
+    early = case["early"]
+    builder.comment("ticks for more chirps than the frame has, before its push")
+    builder.line("ticks %d 10" % early)
+    builder.line("wait %d" % (10 * early + 40))
+    chain.tick(early)
+    builder.read(model.REG_CREDITS, chain.credits())
+    log_desc(builder, failing)
+    builder.push(failing)
+    failing.number = chain.push(failing.desc_addr)
+    builder.poll(model.REG_STATUS, 0x700, 0x200, 2000)
+    builder.write(model.REG_CTRL, CTRL_RUN | model.CTRL_ABORT)
+    builder.comment("every credit of the frame was in COUNT, so COUNT ends the same for any chirp reached")
+    chain.fail_next(model.ERR_ABORT, model.PASS_RANGE, credits_taken=1)
+    finish_error(builder, chain, 20000)
+    builder.read(model.REG_CREDITS, chain.credits())
+    builder.write(model.REG_IRQ_STATUS, 0xF)
+    chain.clear_irq(0xF)
+    period = case["period"]
+    log_desc(builder, fresh)
+    builder.line(fresh.frontend_line(period))
+    builder.push(fresh)
+    fresh.number = chain.push(fresh.desc_addr)
+    chain.tick(fresh.desc["d"])
+    run_model(builder, chain, fresh, tick_times_for(fresh, period))
+    builder.wait_done(1, timeout_of([fresh]) + fresh.desc["d"] * period)
+    builder.read(model.REG_CREDITS, chain.credits())
+    builder.never(failing.desc["stat_addr"], 4)
+    expect_outputs(builder, fresh)
+
+
 def scenario_credit_overflow(builder, case):
     """Fill COUNT to 65,535, then one more tick with no frame or in a running frame."""
     frames = new_frames(builder, case)
@@ -898,6 +934,7 @@ SCENARIOS = {
     "tick": scenario_tick,
     "tick_fail": scenario_tick_fail,
     "tick_debt": scenario_tick_debt,
+    "tick_settle": scenario_tick_settle,
     "credit_overflow": scenario_credit_overflow,
     "reset": scenario_reset,
     "apb_reset": scenario_apb_reset,
