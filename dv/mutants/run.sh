@@ -39,6 +39,9 @@ make_copy() {
 # Run one test in a copy and print its verdict
 run_test() {
   local dir=$1 test=$2 log=$1/test.log status
+  # Cap the memory of a run, so a mutant whose loop never ends aborts on its
+  # own instead of taking the machine's memory
+  ulimit -v $((8 * 1024 * 1024))
   local make_jobs=${JOBS:-$(($(nproc) / jobs))}
   [ "$make_jobs" -ge 1 ] || make_jobs=1
   case $test in
@@ -133,7 +136,7 @@ run_row() {
 
   # Mark proved or waived survivors
   if [ "$verdict" = survived ] &&
-    { [ -f "$root/dv/mutants/eqy/m$id.eqy" ] || [ -f "$root/dv/mutants/eqy/m$id.sby" ]; }; then
+    { [ -f "$root/$mutant_dir/eqy/m$id.eqy" ] || [ -f "$root/$mutant_dir/eqy/m$id.sby" ]; }; then
     verdict=$(prove "$dir" "$id")
   elif [ "$verdict" = survived ] && [ -f "$waivers" ] &&
     cut -f1 "$waivers" | grep -qx "$id"; then
@@ -152,9 +155,9 @@ run_row() {
 prove() {
   local dir=$1 id=$2
   local work=$dir/eqy
-  local setup=$root/dv/mutants/eqy/m$id.eqy
+  local setup=$root/$mutant_dir/eqy/m$id.eqy
   local key
-  [ -f "$setup" ] || setup=$root/dv/mutants/eqy/m$id.sby
+  [ -f "$setup" ] || setup=$root/$mutant_dir/eqy/m$id.sby
 
   # Reuse an earlier pass of the same proof on the same sources
   key=$(cat "$setup" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v |
