@@ -748,6 +748,10 @@ def scenario_tick_settle(builder, case):
     builder.read(model.REG_CREDITS, chain.credits())
     builder.write(model.REG_IRQ_STATUS, 0xF)
     chain.clear_irq(0xF)
+    builder.comment("restart the front end, so the fresh frame waits for its own chirps")
+    builder.write(model.REG_CTRL, CTRL_RUN | model.CTRL_CREDIT_CLR)
+    chain.credit_clear()
+    builder.read(model.REG_CREDITS, chain.credits())
     period = case["period"]
     log_desc(builder, fresh)
     builder.line(fresh.frontend_line(period))
