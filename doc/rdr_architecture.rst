@@ -71,7 +71,9 @@ Sample (c, k, r) belongs to column ``j = r C + c`` and sits in bank
 and the Doppler bin after the Doppler pass. Each bank is a 1,024 x 32
 single-port macro holding ``{Q, I}``. The Doppler pass reads column j while
 the FFT output of a column between j - 7 and j - 1 is written, which sit in
-different banks as long as the FFT latency is below 7 D cycles. The range
+different banks as long as the FFT latency is below 7 D cycles. The column
+reader also starts column j only after column j - 8 has been written back,
+so a longer latency slows the pass instead of colliding. The range
 pass only writes, and the angle pass only reads, C consecutive columns in C
 different banks. A bound assertion checks that no bank sees two accesses in
 one cycle. Banks at or above ``RB C`` (when ``RB C`` is below 8) sleep for
@@ -97,6 +99,23 @@ between transforms lets the earlier transform drain. The last transform of
 a pass therefore leaves the pipeline without further input. The size and
 mask (``seq_fft_log2m``, ``seq_fft_mask``) change only while the FFT is
 empty. Outputs are never stalled.
+
+Each active stage adds one register to its span, and each active twiddle
+multiplier adds three. With the input and output registers, the first
+output of a transform without gaps leaves ``M + m + 1 + 3 floor((m - 1) / 2)``
+cycles after its first input (M + 7 for M = 8, M + 18 for M = 256). The
+delay lines are flops, the largest being 128 x 32 bits in stage 0.
+
+Window unit
+-----------
+
+The range window table is held on a 64 x 64 single-port macro, one DMA beat
+of four entries per word, so the load takes one beat per cycle and the range
+pass reads the word of entry n. The Doppler table (16 x 64 bits) is held in
+flops. An ADC beat is unpacked from a register at one sample per cycle, and
+``win_rd_data_ready`` is low while the beat still has samples to give. The
+multiplier pipeline has four stages, so a sample reaches ``win_fft_valid``
+four cycles after ``cube_dop_valid`` or ``ang_win_valid``.
 
 Every input sample carries a 16-bit tag, and the FFT returns with each
 output the tag of its transform and the natural bin index:
@@ -133,6 +152,20 @@ cells in the order d outer, r inner, which is the order of the flag index
 flag word per cell. Detections go into a 256-entry FIFO on two-port macros,
 which holds the largest list, so the CFAR pass never waits for the angle
 pass. Only the first MAXDET detections enter the FIFO.
+
+Both sweeps use one stream of map reads, one read per cycle, into a window
+register of 41 cells with running sums of the two training windows. The cell
+under test is the window centre, G + T reads behind the newest one. Along
+range the stream runs on from one line into the next, and a training window
+that reaches into the neighbouring line counts as incomplete. Between the
+sweeps the stream idles for G + T + 9 cycles, so that the last range flags
+are stored before the Doppler sweep reads them, and ``cfar_done`` comes
+G + T + 17 cycles after the last read, when the last detection is visible at
+the head of the FIFO.
+
+The angle unit holds up to 16 detections between the FIFO and the write
+engine and reads the cube samples of at most two detections ahead of the
+window unit, so it feeds one detection every NA cycles.
 
 Signals between units
 ---------------------
@@ -175,7 +208,11 @@ Read engine
 A read command names a contiguous region of whole beats. The DMA splits it
 into bursts of up to 16 beats at 4 KiB boundaries, keeps up to 8 bursts
 outstanding, reserves buffer space before each burst, and delivers the beats
-of its commands in order.
+of its commands in order. The buffer holds 256 beats. Every outstanding burst
+reserves 16 of them, and a burst is issued only while 16 more are free, so
+``RREADY`` stays high. ``dma_rd_err`` pulses in the cycle after each beat with an error
+response, which is never later than that beat's delivery, and the beats of a
+failed burst are still delivered with their destination and last flag.
 
 ================================ ====== =====================================
 Signal                           Width  Meaning
@@ -201,7 +238,16 @@ Three sources write: the power unit (map rows, D beats each), the angle unit
 (detection records, one beat each) and the sequencer (the status record, 4
 beats). Each source issues a command only when all its data is ready and
 then presents the data in order with a valid and ready handshake. The DMA
-issues a burst's address only after it holds the burst's data.
+issues a burst's address only after it holds the burst's data. It accepts one
+command per cycle, the power unit first, then the angle unit, then the
+sequencer, and serves commands in the order they were accepted.
+``dma_wr_idle`` falls in the cycle after a command handshake.
+
+While ``seq_dma_flush`` is high the DMA accepts no command and starts no
+burst. It drops queued commands, buffered read beats and write data whose
+burst has no address yet, takes and drops every returning read beat, sends
+every beat of the write bursts already addressed, and raises neither error
+pulse. ``dma_idle`` rises once every response has returned.
 
 ========================================== ====== =================================
 Signal                                     Width  Meaning
@@ -277,7 +323,8 @@ Power control
 ``wf_rdr_top`` places one ``wf_clk_gate`` in front of each of the DMA, the
 window unit, the FFT, the cube, the power unit, the CFAR unit and the angle
 unit. A gate is open while CTRL.PWR_EN is clear, while the sequencer has work
-for the unit in the current pass (``seq_*_en``), while the unit is busy, and
-in the cycle of ``seq_clear``. A bound checker asserts that a unit never
+for the unit in the current pass (``seq_*_en``), while the unit is busy, in
+the cycle of ``seq_clear``, and while the block is in reset and in the first
+cycle after it, so that every gated flop sees the reset on a clock edge. A bound checker asserts that a unit never
 holds work while its gate is closed. The cube, map and flag memories are
 put to sleep by their units as the interface specification gives.

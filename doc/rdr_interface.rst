@@ -172,7 +172,7 @@ The PASS values of STATUS and ERR_INFO are:
 ===== ====================================================
 Value Pass
 ===== ====================================================
-0     none (idle, or a descriptor error)
+0     none (idle, or a descriptor read error or check failure)
 1     window table load
 2     range pass
 3     Doppler pass
@@ -199,7 +199,10 @@ if no frame runs), and it then leaves the queue. A frame completes when its
 status record has an OKAY response. IRQ_STATUS.FRAME is then set and
 FRAMES_DONE increments.
 
-Clearing CTRL.ENABLE lets the running frame finish and holds the queue.
+Clearing CTRL.ENABLE lets the running frame finish and holds the queue. A queued
+frame's descriptor read is requested only while CTRL.ENABLE is set, and a
+request already made when ENABLE is cleared still completes, so its AXI read
+can follow the clear.
 
 Frame descriptor
 ----------------
@@ -207,49 +210,49 @@ Frame descriptor
 A descriptor is 80 bytes at an 8-byte aligned address. Words are 32-bit
 little-endian. Bits not listed are ignored.
 
-====== ========== ====== =========== =================================================
-Offset Word       Bits   Field       Description
-====== ========== ====== =========== =================================================
-0x00   ADC_ADDR   31:0   ADC_ADDR    first sample of chirp 0, channel 0
-0x04   CHIRP_PITCH 31:0  CHIRP_PITCH bytes from one chirp to the next
-0x08   CHAN_PITCH 31:0   CHAN_PITCH  bytes from one channel to the next
-0x0C   SHAPE      3:0    LOG2N       log2 of samples per chirp N, 3 to 8
-0x0C   SHAPE      7:4    LOG2D       log2 of chirps per frame D, 3 to 6
-0x0C   SHAPE      10:8   C           receive channels, 1 to 4
-0x0C   SHAPE      15:12  LOG2RB      log2 of range bins kept RB
-0x0C   SHAPE      16     CPLX        complex input (else real)
-0x0C   SHAPE      17     TICK        the range pass waits for chirp credits
-0x0C   SHAPE      22:20  LOG2NA      log2 of the angle FFT size NA, 3 to 6
-0x10   RWIN_ADDR  31:0   RWIN_ADDR   range window table, N entries
-0x14   DWIN_ADDR  31:0   DWIN_ADDR   Doppler window table, D entries
-0x18   SCALE      7:0    RMASK       range FFT scaling, bit s for stage s
-0x18   SCALE      15:8   DMASK       Doppler FFT scaling
-0x18   SCALE      23:16  AMASK       angle FFT scaling
-0x1C   MAP_ADDR   31:0   MAP_ADDR    map row 0
-0x20   MAP_CFG    15:0   PITCH       bytes from one map row to the next
-0x20   MAP_CFG    16     MAP16       INT16 map values (else INT8)
-0x20   MAP_CFG    17     PERCHAN     one map channel per receive channel (else
-                                     the channel sum)
-0x20   MAP_CFG    18     CENTRE      zero velocity in the middle of each row
-0x20   MAP_CFG    23:20  SHIFT       right shift of the log power
-0x24   MAP_LEVEL  15:0   OFFSET      signed offset added after the shift
-0x24   MAP_LEVEL  31:16  THRESH      CFAR threshold in log units
-0x28   CFAR       1:0    DIR         1 range, 2 Doppler, 3 both
-0x28   CFAR       3:2    MODE        0 cell averaging, 1 greatest of, 2 smallest of
-0x28   CFAR       6:4    G           guard cells per side, 0 to 4
-0x28   CFAR       9:8    TCODE       training cells per side T = 2 << TCODE
-0x28   CFAR       12     PEAK        local peak check
-0x2C   DET_ADDR   31:0   DET_ADDR    first detection record
-0x30   DET_MAX    8:0    MAXDET      largest number of records written, 0 to 256
-0x34   STAT_ADDR  31:0   STAT_ADDR   status record
-0x38   CAL0       15:0   CAL0_RE     calibration of channel 0, real part, Q1.15
-0x38   CAL0       31:16  CAL0_IM     imaginary part
-0x3C   CAL1       31:0               channel 1, as CAL0
-0x40   CAL2       31:0               channel 2, as CAL0
-0x44   CAL3       31:0               channel 3, as CAL0
-0x48                                 reserved, not read
-0x4C                                 reserved, not read
-====== ========== ====== =========== =================================================
+====== =========== ====== =========== =================================================
+Offset Word        Bits   Field       Description
+====== =========== ====== =========== =================================================
+0x00   ADC_ADDR    31:0   ADC_ADDR    first sample of chirp 0, channel 0
+0x04   CHIRP_PITCH 31:0   CHIRP_PITCH bytes from one chirp to the next
+0x08   CHAN_PITCH  31:0   CHAN_PITCH  bytes from one channel to the next
+0x0C   SHAPE       3:0    LOG2N       log2 of samples per chirp N, 3 to 8
+0x0C   SHAPE       7:4    LOG2D       log2 of chirps per frame D, 3 to 6
+0x0C   SHAPE       10:8   C           receive channels, 1 to 4
+0x0C   SHAPE       15:12  LOG2RB      log2 of range bins kept RB
+0x0C   SHAPE       16     CPLX        complex input (else real)
+0x0C   SHAPE       17     TICK        the range pass waits for chirp credits
+0x0C   SHAPE       22:20  LOG2NA      log2 of the angle FFT size NA, 3 to 6
+0x10   RWIN_ADDR   31:0   RWIN_ADDR   range window table, N entries
+0x14   DWIN_ADDR   31:0   DWIN_ADDR   Doppler window table, D entries
+0x18   SCALE       7:0    RMASK       range FFT scaling, bit s for stage s
+0x18   SCALE       15:8   DMASK       Doppler FFT scaling
+0x18   SCALE       23:16  AMASK       angle FFT scaling
+0x1C   MAP_ADDR    31:0   MAP_ADDR    map row 0
+0x20   MAP_CFG     15:0   PITCH       bytes from one map row to the next
+0x20   MAP_CFG     16     MAP16       INT16 map values (else INT8)
+0x20   MAP_CFG     17     PERCHAN     one map channel per receive channel (else
+                                      the channel sum)
+0x20   MAP_CFG     18     CENTRE      zero velocity in the middle of each row
+0x20   MAP_CFG     23:20  SHIFT       right shift of the log power
+0x24   MAP_LEVEL   15:0   OFFSET      signed offset added after the shift
+0x24   MAP_LEVEL   31:16  THRESH      unsigned CFAR threshold in log units
+0x28   CFAR        1:0    DIR         1 range, 2 Doppler, 3 both
+0x28   CFAR        3:2    MODE        0 cell averaging, 1 greatest of, 2 smallest of
+0x28   CFAR        6:4    G           guard cells per side, 0 to 4
+0x28   CFAR        9:8    TCODE       training cells per side T = 2 << TCODE
+0x28   CFAR        12     PEAK        local peak check
+0x2C   DET_ADDR    31:0   DET_ADDR    first detection record
+0x30   DET_MAX     8:0    MAXDET      largest number of records written, 0 to 256
+0x34   STAT_ADDR   31:0   STAT_ADDR   status record
+0x38   CAL0        15:0   CAL0_RE     calibration of channel 0, real part, Q1.15
+0x38   CAL0        31:16  CAL0_IM     imaginary part
+0x3C   CAL1        31:0               channel 1, as CAL0
+0x40   CAL2        31:0               channel 2, as CAL0
+0x44   CAL3        31:0               channel 3, as CAL0
+0x48                                  reserved, ignored
+0x4C                                  reserved, ignored
+====== =========== ====== =========== =================================================
 
 In the rest of this document N = 2^LOG2N, D = 2^LOG2D, RB = 2^LOG2RB,
 NA = 2^LOG2NA and T = 2 << TCODE. Channels are numbered c = 0 to C - 1,
@@ -347,7 +350,8 @@ Bits   Field     Description
 Status record
 ~~~~~~~~~~~~~
 
-The status record is 32 bytes at STAT_ADDR, written as one burst of 4 beats.
+The status record is 32 bytes at STAT_ADDR, written as one burst of 4 beats,
+or as two bursts when it crosses a 4 KiB boundary.
 Words are 32-bit little-endian.
 
 ====== ============ ==========================================================
@@ -369,7 +373,9 @@ requested. The range pass ends when its last cube write is done, the Doppler
 pass when its last map row has been handed to the write engine, the CFAR
 pass when its last cell has been tested, and the angle pass when its last
 detection record has been handed to the write engine (or, with no record, at
-the end of the CFAR pass).
+the end of the CFAR pass). An end is counted in the cycle in which the unit
+that sees it reports it, which can follow the event by a few pipeline cycles
+(up to G + T + 17 for the CFAR pass).
 
 Passes
 ------
@@ -479,7 +485,7 @@ A butterfly of stage s with span L takes a = x[i] and b = x[i + L] and forms
 u = a + b and v = a - b exactly, then applies the scaling of stage s to each
 real and imaginary part of u and v:
 
-* mask bit s set: ``(p + 1) >> 1``
+* mask bit s set: ``sat16((p + 1) >> 1)`` (only p = 65535 saturates)
 * mask bit s clear: ``sat16(p)``
 
 The rotation ``-j v`` replaces (re, im) by ``(im, sat16(-re))``.
@@ -638,7 +644,9 @@ Writing CTRL.ABORT takes the same path and reports ABORT with the pass of
 the running frame, and IRQ_STATUS.ABORT is set instead of ERROR. A status
 record already addressed when the abort arrives is written, but its frame
 does not complete. An abort while idle sets IRQ_STATUS.ABORT within 8
-cycles.
+cycles. With no frame running, ERR_INFO.FRAME of an abort names the oldest
+queued frame, or with an empty queue the number the next accepted push would
+take.
 
 Map rows, detection records and the status record of one frame complete in
 that order: the Doppler pass hands its last map row to the write engine
@@ -672,6 +680,7 @@ ABORT during an error drain        the drain completes as an abort (ABORT set,
 ABORT in the cycle of a frame's    the frame completes (FRAMES_DONE and
 last status response               IRQ_STATUS.FRAME), then the abort drain runs
 An error response during a drain   no further effect
+A credit overflow during a drain   no further effect (COUNT stays at 65535)
 APB access during reset            held with PREADY low until the reset releases
 The map, detection list, status    the writes land in the order given above;
 record and the frame's inputs      the block reads inputs only in the window
@@ -718,9 +727,13 @@ Angle pass                NA cycles per record, and at most one tail (NA, the
 ========================= ==================================================
 
 The FFT latency, from the first input sample of an M-point transform to its
-first output, is M plus at most 40 cycles. The map row buffer holds two rows,
-so the Doppler pass waits only when the write channel takes longer for one
-row (D beats) than the pass takes to compute it (C D cycles).
+first output, is M plus at most 40 cycles. The map row buffer holds two rows.
+The columns of range bin r start only once the write engine has taken the
+last beat of row r - 2, which it takes at up to one beat per cycle after the
+row is handed over. The Doppler pass therefore waits when the Doppler FFT
+latency plus D cycles exceed the C D cycles of one row (always with C = 1
+or 2), and when the write channel takes longer for one row (D beats) than
+the pass takes to compute it.
 
 A reference frame of complex input with N = 64, RB = 64, D = 32 and C = 4,
 CFAR with G = 2 and T = 8 in both directions, completes its range, Doppler,
