@@ -243,6 +243,8 @@ class Frame:
         map_addr = p.get("map_base") or builder.alloc(rb * pitch)
         det_addr = builder.alloc(8 * 260)
         stat_addr = builder.alloc(32)
+        if p.get("stat_cross"):
+            stat_addr = builder.alloc(0x1000, 0) + 0x1000 - 16
         desc_addr = builder.alloc(model.DESC_BYTES)
 
         fields = {
@@ -766,14 +768,42 @@ def scenario_tick_settle(builder, case):
 
 
 def scenario_credit_overflow(builder, case):
-    """Fill COUNT to 65,535, then one more tick with no frame or in a running frame."""
+    """Fill COUNT to 65,535, then one more tick with no frame (or one held in the queue),
+    in a running frame, or in an abort drain."""
     frames = new_frames(builder, case)
     chain = model.Chain(builder.mem.copy())
-    builder.setup()
+    queued = case.get("queued", 0)
+    builder.setup(model.CTRL_PWR_EN if queued else CTRL_RUN)
+    if queued:
+        builder.comment("one frame held in the queue with ENABLE clear")
+        held = frames.pop(0)
+        builder.push(held)
+        held.number = chain.push(held.desc_addr)
+        expect_nothing(builder, held)
     builder.line("ticks 65535 1")
     builder.line("wait 65600")
     chain.tick(65535)
     builder.read(model.REG_CREDITS, chain.credits())
+    if case.get("abort_tick", 0):
+        running = frames.pop(0)
+        log_desc(builder, running)
+        builder.push(running)
+        running.number = chain.push(running.desc_addr)
+        builder.poll(model.REG_STATUS, 0x700, model.PASS_RANGE << 8, timeout_of([running]))
+        builder.line("wait 200")
+        builder.comment("the overflowing tick lands in the abort drain and has no effect")
+        builder.write(model.REG_CTRL, CTRL_RUN | model.CTRL_ABORT)
+        builder.line("wait 2")
+        builder.line("ticks 1 1")
+        chain.fail_next(model.ERR_ABORT, model.PASS_RANGE)
+        builder.never(running.desc["stat_addr"], 4)
+        finish_error(builder, chain, 20000)
+        builder.read(model.REG_CREDITS, chain.credits())
+        builder.write(model.REG_CTRL, CTRL_RUN | model.CTRL_CREDIT_CLR)
+        chain.credit_clear()
+        builder.read(model.REG_CREDITS, 0)
+        rerun_fresh(builder, chain, frames[0])
+        return
     if case.get("running", 0):
         running = frames.pop(0)
         log_desc(builder, running)
