@@ -160,7 +160,7 @@ prove() {
   [ -f "$setup" ] || setup=$root/$mutant_dir/eqy/m$id.sby
 
   # Reuse an earlier pass of the same proof on the same sources
-  key=$(cat "$setup" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v |
+  key=$(find "$root/rtl" "$dir/rtl" -name '*.v' -o -name '*.vh' | sort | xargs cat "$setup" |
     sha256sum | cut -c1-16)
   if [ -f "$proofs/m$id-$key" ]; then
     echo survived-equivalent
