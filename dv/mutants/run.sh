@@ -2,10 +2,17 @@
 # Mutant runner
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=${BUILD:-$root/build}/mutants
-table=$root/dv/mutants/mutants.tsv
-waivers=$root/dv/mutants/eqy/waivers.tsv
-open_rows=$root/dv/mutants/open.tsv
+# The NPU's table by default; MUTANT_DIR selects another block's folder
+mutant_dir=${MUTANT_DIR:-dv/mutants}
+if [ "$mutant_dir" = dv/mutants ]; then
+  build=${BUILD:-$root/build}/mutants
+else
+  build=${BUILD:-$root/build}/$(basename "$(dirname "$mutant_dir")")-mutants
+fi
+table=$root/$mutant_dir/mutants.tsv
+waivers=$root/$mutant_dir/eqy/waivers.tsv
+open_rows=$root/$mutant_dir/open.tsv
+joined=$root/$mutant_dir/joined.txt
 proofs=${MUTANT_PROOFS:-$build/proofs}
 jobs=${MUTANT_JOBS:-2}
 timeout=${MUTANT_TIMEOUT:-900}
@@ -32,6 +39,9 @@ make_copy() {
 # Run one test in a copy and print its verdict
 run_test() {
   local dir=$1 test=$2 log=$1/test.log status
+  # Cap the memory of a run, so a mutant whose loop never ends aborts on its
+  # own instead of taking the machine's memory
+  ulimit -v $((8 * 1024 * 1024))
   local make_jobs=${JOBS:-$(($(nproc) / jobs))}
   [ "$make_jobs" -ge 1 ] || make_jobs=1
   case $test in
@@ -40,6 +50,24 @@ run_test() {
         UNIT_OPT="$opt" > "$log" 2>&1
       status=$?
       judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
+      ;;
+    rdr-unit-*)
+      timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" \
+        UNIT_OPT="$opt" > "$log" 2>&1
+      status=$?
+      judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$log"
+      ;;
+    rdr-top:*)
+      local case_name=${test#rdr-top:}
+      timeout "$timeout" make -C "$dir" rdr-tb BUILD="$dir/build" JOBS="$make_jobs" \
+        TOP_OPT="$opt" > "$log" 2>&1
+      status=$?
+      if [ $status -eq 0 ]; then
+        timeout "$timeout" python3 "$dir/dv/rdr/run_tests.py" --sim "$dir/build/rdr-tb/sim" \
+          --build "$dir/build/rdr-cases" "$case_name" >> "$log" 2>&1
+        status=$?
+      fi
+      judge "$status" "$dir/build/rdr-tb/sim" "$dir/build/rdr-tb/build.log" "$log"
       ;;
     top:*)
       local name=${test#top:}
@@ -73,6 +101,10 @@ judge() {
     echo timeout
   elif grep -q "TEST FAILED\|%Error" "$run_log" 2> /dev/null; then
     echo killed
+  elif grep -q "std::bad_alloc\|Aborted\|Segmentation fault" "$run_log" 2> /dev/null; then
+    # A mutant that makes the simulation run away until it aborts is caught by
+    # the run ending without a verdict, as by the cycle watchdog
+    echo killed
   elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$run_log" 2> /dev/null; then
     echo survived
   else
@@ -86,8 +118,12 @@ run_row() {
   local dir=$build/m$id verdict found start=$SECONDS
   make_copy "$dir"
 
-  # Find the old text, with the line number only as a hint
-  if ! found=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"); then
+  # Find the old text, with the line number only as a hint. A row whose
+  # test has not joined CI yet is listed and not run.
+  if [ -f "$joined" ] && ! grep -qx "$test" "$joined"; then
+    verdict=waiting
+    found=$line
+  elif ! found=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new"); then
     verdict=gone
     found=$line
   elif cmp -s "$root/$file" "$dir/$file"; then
@@ -100,7 +136,7 @@ run_row() {
 
   # Mark proved or waived survivors
   if [ "$verdict" = survived ] &&
-    { [ -f "$root/dv/mutants/eqy/m$id.eqy" ] || [ -f "$root/dv/mutants/eqy/m$id.sby" ]; }; then
+    { [ -f "$root/$mutant_dir/eqy/m$id.eqy" ] || [ -f "$root/$mutant_dir/eqy/m$id.sby" ]; }; then
     verdict=$(prove "$dir" "$id")
   elif [ "$verdict" = survived ] && [ -f "$waivers" ] &&
     cut -f1 "$waivers" | grep -qx "$id"; then
@@ -119,12 +155,12 @@ run_row() {
 prove() {
   local dir=$1 id=$2
   local work=$dir/eqy
-  local setup=$root/dv/mutants/eqy/m$id.eqy
+  local setup=$root/$mutant_dir/eqy/m$id.eqy
   local key
-  [ -f "$setup" ] || setup=$root/dv/mutants/eqy/m$id.sby
+  [ -f "$setup" ] || setup=$root/$mutant_dir/eqy/m$id.sby
 
   # Reuse an earlier pass of the same proof on the same sources
-  key=$(cat "$setup" "$root"/rtl/*.v "$root"/rtl/include/*.vh "$dir"/rtl/*.v |
+  key=$(find "$root/rtl" "$dir/rtl" -name '*.v' -o -name '*.vh' | sort | xargs cat "$setup" |
     sha256sum | cut -c1-16)
   if [ -f "$proofs/m$id-$key" ]; then
     echo survived-equivalent
@@ -153,7 +189,8 @@ prove() {
 # Run the real tree against one test
 run_base() {
   local test=$1
-  local dir=$build/base/$test verdict
+  # Keep colons out of the folder name, which make reads as a target separator
+  local dir=$build/base/${test//:/-} verdict
   make_copy "$dir"
   verdict=$(run_test "$dir" "$test")
   if [ "$verdict" = survived ]; then
@@ -186,7 +223,7 @@ echo "mutants: $(($(wc -l < "$table") - 1)) rows, $jobs at a time, C++ $opt$(com
 # compiler cache with the unchanged modules.
 if [ "$baseline" = 1 ]; then
   tail -n +2 "$table" | awk -F'\t' -v only="$only" '(only == "" || $1 == only) { print $7 }' |
-    sort -u | xargs -P "$jobs" -I{} bash "$0" --base {}
+    sort -u | { if [ -f "$joined" ]; then grep -Fx -f "$joined"; else cat; fi; } | xargs -P "$jobs" -I{} bash "$0" --base {}
 fi
 
 # Run the rows, several at a time
@@ -205,10 +242,14 @@ killed=$(grep -c "	killed	" "$build/results.tsv")
 accepted=$(grep -c "	survived-equivalent	\|	survived-waived	" "$build/results.tsv")
 survived=$(grep -c "	survived	\|	survived-unproved	" "$build/results.tsv")
 open=$(grep -c "	survived-open	" "$build/results.tsv")
-live=$((rows - gone))
+waiting=$(grep -c "	waiting	" "$build/results.tsv")
+live=$((rows - gone - waiting))
 other=$((live - killed - accepted - survived - open))
 echo "mutants: $live live rows, $gone with their line gone, $killed killed," \
   "$accepted equivalent or waived, $survived survived, $other not judged, $((SECONDS - start))s"
+if [ "$waiting" -gt 0 ]; then
+  echo "mutants: $waiting rows wait for their unit's tests to join CI ($mutant_dir/joined.txt)"
+fi
 
 # Survivors of rows drawn after their unit's tests were written stay in the
 # table as known issues (dv/mutants/open.tsv) and are reported, not counted
@@ -219,7 +260,7 @@ fi
 
 # A table short of live rows fails as one check until draw.sh adds rows
 short=0
-if [ -z "$only" ] && [ "$live" -lt "$want_rows" ]; then
+if [ -z "$only" ] && [ "$((live + waiting))" -lt "$want_rows" ]; then
   echo "mutants: only $live live rows of $want_rows, run dv/mutants/draw.sh to add rows"
   short=1
 fi
