@@ -239,3 +239,127 @@ covers it.
        tree, and no document names a team role.
      - ``make targets`` on the final tree; a search of the repository for
        role names
+
+Radar chain
+-----------
+
+The radar chain's plan was reviewed in the same way before design work,
+against the requirements and the plan alone (cases RC1 to RC5). A review of
+the RTL against the radar chain interface specification, before the chain
+first landed, added cases RR1 to RR4. Every radar case named below is in
+``dv/rdr/tests/lists/ci.txt`` and runs with ``make rdr-test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC1
+     - A reset of the block alone in mid-traffic leaves the memory waiting
+       for the beats of a half-sent write burst, so the next frame's beats
+       complete the old burst and every later beat lands off by that many.
+       Stale read beats after the reset are taken as the next descriptor.
+     - High
+     - ``rst_n`` is the ARESETn of the AXI port, so the interconnect drops
+       the block's transactions with it. Resetting on a live bus is
+       specified as abort, wait for idle, then reset.
+     - cases ``reset_window``, ``reset_range``, ``reset_doppler``,
+       ``reset_cfar``, ``reset_angle`` and ``reset_status`` (memory reset
+       together, then a fresh frame bit-exact); ``reset_live`` (the
+       procedure on a memory that is not reset)
+   * - RC2
+     - Frame A runs its Doppler pass while queued frame B fails its
+       descriptor check. Clearing every engine on B's error loses A's map
+       rows and status record. An error on B's window read while A's last
+       record is outstanding drops A's status record.
+     - High
+     - Every error belongs to its frame. A queued frame's descriptor failure
+       marks its entry and is reported after the running frame's status
+       record. A frame's first window read waits for the previous frame's
+       status response.
+     - cases ``desc_error_queued``, ``desc_read_error_queued`` (the first
+       frame complete and bit-exact with its status record and interrupt,
+       then the error) and ``first_read_error``
+   * - RC3
+     - With ``chirp_tick`` in use, an abort after 6 of 32 chirps clears the
+       credit counter. The front end goes on ticking for the aborted frame,
+       so the next frame reads its chirps before they are written and every
+       later frame runs 26 ticks early.
+     - High
+     - Errors and aborts never clear the counter. The failed frame's unused
+       ticks are removed from COUNT, and those not yet arrived are held as
+       DEBT, which the next ticks pay first. CTRL.CREDIT_CLR clears both.
+     - cases ``tick_abort_range`` and ``tick_rderr_range`` (two frames with
+       late chirps after the failure, bit-exact, CREDITS read back),
+       ``tick_debt``, ``tick_settle_count``, ``credit_overflow``
+   * - RC4
+     - The angle pass takes about 2 NA + 15 cycles per detection, not
+       NA + 16, and a small detection FIFO stalls the CFAR pass on a map
+       with many detections, so the reference frame misses its cycle
+       budget.
+     - Medium
+     - The detection FIFO holds the largest list (256 entries, on macros),
+       so the CFAR pass never waits, and the angle pass is specified as NA
+       cycles per record plus one tail.
+     - cases ``reference_few``, ``reference_overflow`` and
+       ``reference_angle`` in ``make rdr-targets`` (budget, record rate and
+       tail, cycles against the model)
+   * - RC5
+     - Per-channel maps with C = 4: the row buffer is filled on the last
+       channel, when only the channel sum exists, so map channels 0 to 2
+       cannot be formed. C = 1 does not show it.
+     - Medium
+     - Each channel's map value enters the row buffer while its own column
+       streams. The buffer holds two rows of D pixel words, and a range
+       bin's first column starts only when its row is free.
+     - cases ``map_int8_perchan_c2``, ``map_int16_perchan_c3``,
+       ``map_int8_perchan_c4`` and ``map_int16_perchan_c4`` at 20% write
+       backpressure
+   * - RR1
+     - A credit overflow with no frame running and one frame queued names
+       the queued frame in ERR_INFO.FRAME, where the specification names
+       the number the next push would take.
+     - Medium
+     - The drain report names the queued head only for an abort.
+     - case ``credit_overflow_queued`` (ERR_INFO after 65,536 ticks with
+       one frame held in the queue)
+   * - RR2
+     - A status record whose STAT_ADDR lies in the last 24 bytes of a 4 KiB
+       page needs two bursts, while the specification promised one burst of
+       4 beats. The DMA splits it correctly.
+     - Low
+     - The specification allows two bursts across a 4 KiB boundary.
+     - case ``status_page_cross`` (a status record across a 4 KiB
+       boundary); the AXI port checker checks every burst against the 4 KiB
+       rule in every case
+   * - RR3
+     - The cycle fields of the status record were latched at the units'
+       done pulses, a few cycles after the events the specification named,
+       and CYC_ANGLE differed from CYC_CFAR with no record.
+     - Low
+     - With no record CYC_ANGLE takes CYC_CFAR, and the specification says
+       that a pass end is counted when its unit reports it.
+     - case ``det_none`` (CYC_ANGLE equal to CYC_CFAR);
+       ``make rdr-targets``
+   * - RR4
+     - A descriptor read already presented to the read engine still goes
+       out after CTRL.ENABLE is cleared.
+     - Medium
+     - A fetch not yet presented is withdrawn when ENABLE clears, and the
+       specification lets a presented one complete. The read does not start
+       the frame.
+     - a script run on a testbench build with a monitor of the read
+       addresses; the testbench has no check of read addresses, so no case
+       in the list covers it (known issue)
+   * - RR5
+     - A tick that overflows CREDITS.COUNT during an abort or error drain
+       is dropped without an error, which the specification did not say.
+     - Low
+     - Specified: a credit overflow during a drain has no further effect
+       and COUNT stays at 65,535.
+     - case ``credit_overflow_drain`` (abort and one more tick at a full
+       count)

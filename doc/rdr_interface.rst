@@ -681,6 +681,14 @@ ABORT in the cycle of a frame's    the frame completes (FRAMES_DONE and
 last status response               IRQ_STATUS.FRAME), then the abort drain runs
 An error response during a drain   no further effect
 A credit overflow during a drain   no further effect (COUNT stays at 65535)
+A push in the cycle in which a      refused, IRQ_STATUS.PUSH set, because the
+queued frame's descriptor failure  report blocks pushes from that cycle
+is reported
+ABORT in the cycle in which a      the abort is reported and the queue is
+queued frame's descriptor failure  discarded; the descriptor failure is not
+is reported                        reported
+CREDIT_CLR in the cycle of a       COUNT and DEBT are 0; the settle of the
+credit settle                      failed frame is lost
 APB access during reset            held with PREADY low until the reset releases
 The map, detection list, status    the writes land in the order given above;
 record and the frame's inputs      the block reads inputs only in the window
