@@ -9,6 +9,10 @@ energy in proportion to the terms of its operands. The block is written in
 Verilog-2005 for IHP SG13G2 at 80 MHz, with an AXI4 master (64-bit), an APB4
 slave (32-bit) and one level interrupt.
 
+The repository also holds the first companion block, a radar range-Doppler,
+CFAR and angle-estimation chain with its own DMA (`wf_rdr_top`, see Radar
+chain below). It is usable alone, and the NPU does not depend on it.
+
 ```
            APB4                                    AXI4 (64-bit)
              |                                          |
@@ -64,11 +68,11 @@ implementation flow in `doc/implementation.rst`, and the review findings in
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, `rtl/include` localparam files, `sim.f` and `synth.f` file lists |
-| `dv/` | testbench, unit testbenches, bound checkers, reference model, cases, proofs, coverage and mutant scripts |
+| `rtl/` | RTL, `rtl/include` localparam files, `sim.f` and `synth.f` file lists; the radar chain in `rtl/rdr` with its own include files and file lists |
+| `dv/` | testbench, unit testbenches, bound checkers, reference model, cases, proofs, coverage and mutant scripts; the radar chain's in `dv/rdr` |
 | `doc/` | specification, architecture, design review, verification, implementation |
 | `syn/` | elaboration check, synthesis and layout configuration, constraints, timing and report scripts |
-| `sw/` | register header |
+| `sw/` | register headers of the NPU and the radar chain |
 
 ## Running
 
@@ -196,3 +200,154 @@ found by a probe or by reading the design.
   ran beside it, with `make ci` at 1,308 s and 3,224 s of processor time
   (218 passed, 0 failed). From that processor time it needs about 27
   minutes on two cores, just inside the aim of half an hour.
+
+## Radar chain
+
+The repository also holds the first companion block, the radar chain
+`wf_rdr_top`. It turns one frame of FMCW radar ADC samples in SoC memory
+into a range-Doppler map in the NPU's input map layout, a CFAR detection
+list and an angle for every detection. It is usable alone and has no port
+to the NPU. It has its own file lists (`rtl/rdr/sim.f`, `rtl/rdr/synth.f`),
+include files (`rtl/rdr/include`), specification (`doc/rdr_interface.rst`),
+architecture (`doc/rdr_architecture.rst`), verification guide
+(`doc/rdr_verification.rst`), reference model (`dv/rdr/model`), testbench
+(`dv/rdr/tb`), register header (`sw/wf_rdr_regs.h`) and make targets
+(`rdr-*`), and shares the NPU's SRAM, FIFO, clock gate and reset
+synchronizer wrappers.
+
+```
+            APB4                                     AXI4 (64-bit)
+              |                                           |
+        +-----------+  frames  +-----------+  commands +-----------+
+        |wf_rdr_regs|<-------->| wf_rdr_seq|---------->| wf_rdr_dma|<--> SoC memory
+        +-----------+          +-----------+           +-----------+
+                                 | pass starts,           |      ^
+                                 v descriptor             v      | map rows, records,
+        +-----------+  samples +-----------+         ADC, windows | status record
+        | wf_rdr_win|<---------| wf_rdr_cube|<---+    +-----------+
+        +-----------+          +-----------+     |    | wf_rdr_pow|-- map memory
+              | windowed             ^  angle    |    +-----------+
+              v samples              |  reads    |          ^  |
+        +-----------+  bins    +-----------+     |          |  v map reads
+        | wf_rdr_fft|--------->| wf_rdr_ang|     +----------+ +-----------+
+        +-----------+          +-----------+  cube writes,    |wf_rdr_cfar|
+              |  outputs to cube, power and angle units        +-----------+
+              +------------------------------------------------> detections
+```
+
+### Features
+
+- Frames described by an 80-byte descriptor in SoC memory and pushed into a
+  2-entry queue over APB; the next frame's descriptor is read and checked
+  while the current one runs.
+- Range FFT of every chirp and channel (N = 8 to 256, real or complex INT16
+  input), Doppler FFT of every range bin (D = 8 to 64), C = 1 to 4 receive
+  channels, up to 8,192 cube samples and 4,096 map cells.
+- One pipelined single-path delay feedback FFT engine, radix 2^2 with a
+  radix-2 first stage for odd sizes, one sample per cycle, per-stage scaling
+  with rounding or saturation, bit-reversed output written at its natural
+  address, and saturation counting.
+- Window tables loaded every frame, window and calibration multiplies in
+  Q1.15, power summed over channels, a fixed-point log2 and an INT8 or INT16
+  map, summed or per channel, with the Doppler axis centred or not.
+- CFAR along range, along Doppler (cyclic) or both, cell averaging, greatest
+  of or smallest of, guard and training cells, threshold and peak check,
+  and a 256-entry detection FIFO so the CFAR pass never waits.
+- Angle estimation by an NA-point FFT (8 to 64) across the calibrated
+  channels, with a 64-bit detection record per detection and a status
+  record per frame.
+- Chirp credits from `chirp_tick` that survive errors and aborts as a debt,
+  errors owned by their frame, abort with every burst retired, and the
+  abort, wait for idle, reset procedure for a live bus.
+- AXI4 master with up to 8 read and 8 write bursts outstanding and 4 KiB
+  splitting, per-unit clock gates and memory sleep.
+
+### Running
+
+`make ci` runs the radar chain's lint, elaboration check, unit tests, top-level
+cases, model self-test, proofs, coverage and mutants after the NPU's steps.
+
+| Target | What it does |
+|---|---|
+| `make rdr-lint` | Verilator `-Wall` and slang on the radar simulation and synthesis builds |
+| `make rdr-elab` | Yosys reads the radar synthesis build and fails on latches, loops, undriven or multiply driven nets and initial values |
+| `make rdr-test-units` | the FFT and CFAR unit testbenches against the reference model |
+| `make rdr-test-top`, `make rdr-test-top-cov` | the cases of `dv/rdr/tests/lists/ci.txt` on the top-level testbench, the second on the build with coverage counters |
+| `make rdr-selftest` | the reference model's self-test, with the floating-point chain as the independent check |
+| `make rdr-formal` | SymbiYosys proofs of the DMA read and write engines, the frame queue, the chirp credits and the detection FIFO |
+| `make rdr-coverage-report` | line, branch and cover point figures of `rtl/rdr` |
+| `make rdr-mutants` | the rows of `dv/rdr/mutants/mutants.tsv`, each against its test |
+| `make rdr-targets` | the customer's targets on `dv/rdr/tests/lists/targets.txt` |
+| `make synth SYNTH_TOP=wf_rdr_top` | synthesis and timing of the radar chain |
+
+### Measured results
+
+The targets were measured at AXI latency 40 with 20% random backpressure on
+every channel, by the make target named beside them.
+
+| Target | Limit | Measured | Target |
+|---|---|---|---|
+| Bit-exact output | every test | 15 of 15 cases of the targets list bit-exact against the model; 108 of 108 cases of the CI list pass with every map row, detection record and status record checked | `make rdr-targets`, `make rdr-test-top` |
+| Frame cycles against the model | 3% | met: 17 of 17 frames of the targets list within 3%, worst +0.9% (`cfar_both_so`), every pass within 1.4% | `make rdr-targets` |
+| Reference frame: range, Doppler, map and CFAR passes | 32,768 cycles | met: 22,108 cycles | `make rdr-targets` |
+| Reference frame: angle pass | one record per NA cycles plus one tail | met: with NA = 64 and 256 records it ends 13,152 cycles after the CFAR pass against a bound of 16,592; with NA = 8 it ends 2 cycles after it | `make rdr-targets` |
+
+| Check | Figure | Target |
+|---|---|---|
+| Line and branch coverage of `rtl/rdr` | 99.8% of lines, 98.2% of branches, 54 of 55 cover points | `make rdr-coverage-report` after `make rdr-test-units rdr-test-top-cov` |
+| Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived | `make rdr-mutants` |
+| Proofs | 5 proofs: frame queue and chirp credits by k-induction, DMA read (depth 14 and 16), DMA write (depth 16 and 24) and detection FIFO (depth 24, at 8 entries) bounded | `make rdr-formal` |
+| Model self-test | 93 of 93 checks, including the FFT accuracy bound against NumPy's FFT and point targets found by both the fixed-point model and a floating-point chain | `make rdr-selftest` |
+| Unit testbenches | FFT (every size, masks, gaps, size changes) and CFAR (118 cases) bit-exact against the model | `make rdr-test-units` |
+
+Synthesis of `wf_rdr_top` before placement (`make synth
+SYNTH_TOP=wf_rdr_top`): 226,515 cells, 22,440 flops, 3.0 mm2 of standard
+cells and 2.2 mm2 in 21 SRAM macros. The worst setup slack at the slow
+corner is +0.588 ns with nets above fanout 32 buffered. See
+`doc/implementation.rst` for the figures of each unit.
+
+### Known issues
+
+- The radar chain has not been placed or routed. As synthesized, the FFT
+  fails setup by 53 ns on four flop nets of 542 to 1,474 loads (the FFT's
+  advance enable and the low pointer bits of the first three delay lines),
+  which the flow's buffer trees are expected to fix; with fanout buffering
+  the worst slack is +0.588 ns. Hold fails before placement only at SRAM
+  macro pins (-0.209 ns).
+- The FFT is 57% of the standard-cell area, and 80,958 of its cells are
+  buffers that synthesis chains onto those nets. Its area after the flow
+  rebuilds them has not been measured. Its worst buffered path (28 logic
+  cells, from the sequencer's FFT size through the stage entry decode) is
+  above the 20 to 25 cells the design aims for, though it meets the clock.
+- With C = 1 the Doppler pass waits for the map row buffer: a range bin
+  starts only when the row two bins back has been written out, so
+  `map_4096` (C = 1, D = 32) takes 8,163 cycles for 4,096 cells. A third
+  and fourth row would roughly halve this (measured on a local build), and
+  were not built.
+- Frame cycles of frames shorter than about 4,000 cycles are up to 4% off
+  the model, because pipeline delays of a few tens of cycles are then a
+  large share of the frame. The targets list has no such frame, and the CI
+  list prints these figures without judging them.
+- The cover point of a push refused during a drain is not hit, because no
+  case pushes between an error or abort and the end of its drain.
+- Same-cycle cases that a script cannot place are not tested at the top
+  level: an error response during a drain, FRAME_PUSH in the cycle of a
+  frame start, a tick in the cycle of CREDIT_CLR, and ABORT in the cycle of
+  a frame's last status response (this last one was run by hand once, on a
+  one-cycle window that a timing change moves).
+- A descriptor read already presented to the read engine goes out after
+  CTRL.ENABLE is cleared, as the specification allows. The testbench does
+  not check read addresses, so no case covers it.
+- The DMA proofs are bounded (commands of up to 40 beats in the low 16 KiB,
+  no flush), and the detection FIFO proof runs at 8 entries with the
+  MAXDET cut copied into its harness. The DMA, window, power and angle
+  units have no unit testbench and are tested at the top level only.
+- Mutant row 24 (the reset value of the cube's Doppler flag) is waived: it
+  only keeps the cube's clock gate open from reset to the first range pass.
+  Row 22 is proved equivalent on the values AXI defines, with `awaddr`
+  compared only while `awvalid` is high.
+- Every range bin reaches all 8 cube banks (RB is at least 8), so no bank
+  sleeps for a whole frame. Banks sleep between their accesses only.
+- The testbench checks `irq` at every read of IRQ_STATUS, not on every
+  cycle, and has no command for partial PSTRB writes, so byte strobes of
+  the radar registers are not exercised.
