@@ -568,15 +568,15 @@ Run                                             Result
 ``make rdr-selftest``                           93 passed, 0 failed
 ``make rdr-test-units`` (FFT and CFAR against   2 passed, 0 failed
 the model)
-``make rdr-test-top`` (95 cases, seed 1)        95 passed, 0 failed
-ci list with ``--seed 2`` and ``--seed 3``      95 passed, 0 failed each
+``make rdr-test-top`` (108 list entries, 101    108 passed, 0 failed
+cases at seed 1 and 7 at other seeds)
 ``make rdr-targets`` (15 cases, 17 frames)      15 passed, 0 targets missed
 =============================================== ============================
 
 In the targets run every frame is bit-exact and within 0.9% of the cycle
 model, and every pass within 1.4% (the Doppler pass of ``map_4096``). The
 reference frame ends its CFAR pass at 22,108 cycles against the budget of
-32,768, and with NA = 64 and 256 records its angle pass ends 13,151 cycles
+32,768, and with NA = 64 and 256 records its angle pass ends 13,152 cycles
 after the CFAR pass against a bound of 16,592.
 
 The cycle fields of the ci cases are printed but not judged. On frames
