@@ -398,6 +398,73 @@ The command processor grew with the landed-row counts and the status queue.
 The PE array is unchanged and holds two thirds of the area. Its exponent
 histogram alone is 13,560 cells and 159,598 um2 in each of the 64 PEs.
 
+Unit layouts
+~~~~~~~~~~~~
+
+Each unit was laid out with ``make pnr`` on its own build folder, two or
+three cores each on a shared 8-core machine, and checked with
+``make pnr-check``. Slacks are in ns, the worst over the slow and fast
+corners. They come from the final report where the run finished, and
+otherwise from the report of the last stage it completed, which is named.
+Cells are the standard cells without fill.
+
+============ ====== ============ ========= ============== ============== ======== =============================
+Unit         Array  Cells        Die (mm2) Setup          Hold           DRC      Result
+============ ====== ============ ========= ============== ============== ======== =============================
+``wf_pe``    8 x 8  16,558       0.650     +0.56          +0.19          0        pass
+``wf_regs``  8 x 8  644          0.039     +2.53          +0.19          0        pass
+``wf_cmd``   8 x 8  50,136       3.029     -0.10 (GRT)    +0.20 (GRT)    0        not finished, antenna repair
+``wf_dma``   8 x 8  23,818       2.068     +2.35 (GRT)    +0.02 (GRT)    0        not finished, antenna repair
+``wf_spad``  8 x 8  54,456       8.613     +0.14 (CTS)    +0.20 (CTS)    none     fail, global routing congested
+``wf_opf``   8 x 8  163,093      5.701     +2.35 (FP)     +0.20 (FP)     none     not laid out, stopped after
+                                                                                  the floorplan
+``wf_tenc``  2 x 2  37,176       1.544     +3.66 (GRT)    +0.20 (GRT)    8,420    not finished, routing
+``wf_post``  2 x 2  29,030       1.368     +2.29 (GRT)    +0.20 (GRT)    4,698    not finished, routing
+============ ====== ============ ========= ============== ============== ======== =============================
+
+Four runs had not finished when these figures were taken. The DRC column
+gives the violations after the last complete iteration of the detailed
+router. The command processor and the DMA reached zero router violations
+(in the fifth and sixth iterations) and were still inserting antenna diodes
+and routing the changed nets again. The term encoder (19,964 and then 8,420
+violations) and the post-processor (13,136, 5,479 and 4,698) were still in
+detailed routing, about 1 hour 30 minutes after it started, with each
+optimization iteration taking 15 to 25 minutes on the shared machine. The
+command processor fails setup after global routing by 0.10 ns, on a path
+from ``u_fetch.fetch_layer[0]`` through 28 cells, most of them a ripple
+carry chain, to the output ``cmd_rd_cmd[36]``. The clock reaches the launching flop after
+1.64 ns, which the output budget of 3.75 ns does not allow for, so the path
+has 7.1 ns for its logic.
+
+The scratchpad failed global routing. After 30 extra iterations the router
+still had 2,286 overflowing edges (572 on Metal2, 415 on Metal3, 1,117 on
+Metal4 and 182 on Metal5), although only 20 % of all routing resources
+were used. Nearly all of them lie in the upper middle of the die (x 0.9 to
+1.8 mm, y 2.1 to 2.7 mm), where the macro placer stacked four activation
+bank macros with only the 80 um channels of their halos between them, and
+the read and write data of these banks must pass through those channels.
+The next attempt needs wider channels there, either by a larger halo or
+by a macro placement of its own (``MACRO_PLACEMENT_TCL``) that puts the pin
+edges of the banks towards open core area. After clock tree synthesis its
+setup slack was +0.14 ns, on a path from a bank macro to an output port,
+because the 1024x64 macros give read data 7.3 ns after the clock and the
+output budget leaves 8.75 ns.
+
+The operand fetch synthesizes to 147,650 cells flat (163,093 after the
+floorplan, on a die of 5.70 mm2), which the flow does not route in one
+working day at the rate of the other units. Because it cannot be reduced
+by ``WF_PNR_SMALL``, its run was stopped during global placement to leave
+the cores to the other units, and its figures above are those of the
+floorplan, without wires or clock tree.
+
+The DMA run stopped once in global routing, with the router error
+``GRT-0183`` (heap underflow in the 3D maze router) during the repair after
+global routing. It was run again from that stage with
+``SKIP_INCREMENTAL_REPAIR`` set for ``wf_dma``, so its timing is repaired
+after clock tree synthesis only. Its worst hold path after global routing
+is from ``rdata[38]`` to a data pin of a read buffer macro (+0.02 ns at
+the slow corner).
+
 PE layout
 ~~~~~~~~~
 
@@ -430,23 +497,35 @@ attempts at 45 % utilization and a density of 0.60 did not finish detailed
 routing in the time available (about 13,000 violations in the first
 optimization iteration), so the floorplan was loosened.
 
-Only the PE has been laid out. The command processor, the DMA, the
-scratchpad with its macros, the operand fetch, the term encoder, the
-post-processor and the register block have not been through ``make pnr``,
-so the block as a whole has not passed layout.
-
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate`` passed on the routed netlist of the PE layout
-(``6_final.v``). The reset test ended with ``pe_clk_en`` low and no unknown
-output bit, and ``conv3x3_s1_pad1_int8`` passed against the reference model
-with the routed netlist in all 64 positions of the array. The netlist was
-simulated without delays, so these runs check the function of the layout
-and not its timing, which the final report of the flow covers. With
-``GATE_NETLIST`` set to the synthesized netlist (``1_2_yosys.v``) of an
-earlier build, the same testbench also passed ``conv_int16`` and
-``dense_worst``.
+The netlists were simulated without delays, so these runs check the
+function of the layout and not its timing, which the final report of the
+flow covers. Where a unit has no routed netlist yet, the reset test was run
+on its synthesized netlist (``1_2_yosys.v``) with ``GATE_NETLIST``, which
+checks the testbench and the reset of the logic but not the buffers and
+repairs of the layout.
+
+============ ==================== =============================== ============================================
+Unit         Netlist              ``gate-reset``                  ``gate-top`` or ``gate-unit``
+============ ==================== =============================== ============================================
+``wf_pe``    routed               pass                            pass, ``conv3x3_s1_pad1_int8`` in all 64 PEs
+``wf_regs``  routed               pass                            pass, ``conv3x3_s1_pad1_int8``
+``wf_cmd``   synthesized          pass                            not run, no routed netlist
+``wf_dma``   synthesized          pass                            not run, no routed netlist
+``wf_spad``  synthesized          pass                            not run, no routed netlist
+``wf_opf``   synthesized          pass                            not run, no routed netlist
+``wf_tenc``  synthesized          pass                            ``gate-unit`` pass on the synthesized netlist
+``wf_post``  synthesized          pass                            not possible, the unit testbench is fixed
+                                                                  at 8 channels
+============ ==================== =============================== ============================================
+
+The reset test of the register block leaves 24 bits of ``prdata`` unknown
+while ``psel`` is low and ``paddr`` unknown, where the RTL reads zero. This
+is allowed, because ``prdata`` is only defined during a read transfer.
+With ``GATE_NETLIST`` set to the synthesized netlist of an earlier PE build,
+the top-level testbench also passed ``conv_int16`` and ``dense_worst``.
 
 Known violations
 ~~~~~~~~~~~~~~~~
