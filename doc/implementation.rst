@@ -206,8 +206,7 @@ SRAM macros
 The macros are placed by the macro placer of the flow with a halo of 40 um
 on every side (``MACRO_PLACE_HALO``). Every signal pin of these macros is on
 one long edge, and the halo keeps a channel of standard cells and routing
-in front of it. The placer turns each macro so that its pin edge faces the
-core.
+in front of it.
 
 ``syn/pdn_sram.tcl`` builds the platform grid and adds a grid over every
 macro. It ties the ``VDD!`` and ``VDDARRAY!`` pins of the macros to ``VDD``
