@@ -418,17 +418,17 @@ Unit         Array  Cells        Die (mm2) Setup          Hold           DRC    
 ``wf_opf``   8 x 8  163,093      5.701     +2.35 (FP)     +0.20 (FP)     none     not laid out, stopped after
                                                                                   the floorplan
 ``wf_tenc``  2 x 2  37,176       1.544     +3.66 (GRT)    +0.20 (GRT)    8,420    not finished, routing
-``wf_post``  2 x 2  29,030       1.368     +2.29 (GRT)    +0.20 (GRT)    4,698    not finished, routing
+``wf_post``  2 x 2  29,030       1.368     +2.29 (GRT)    +0.20 (GRT)    0        not finished, antenna repair
 ============ ====== ============ ========= ============== ============== ======== =============================
 
 Four runs had not finished when these figures were taken. The DRC column
 gives the violations after the last complete iteration of the detailed
-router. The command processor and the DMA reached zero router violations
-(in the fifth and sixth iterations) and were still inserting antenna diodes
-and routing the changed nets again. The term encoder (19,964 and then 8,420
-violations) and the post-processor (13,136, 5,479 and 4,698) were still in
-detailed routing, about 1 hour 30 minutes after it started, with each
-optimization iteration taking 15 to 25 minutes on the shared machine. The
+router. The command processor, the DMA and the post-processor reached zero
+router violations (in the fifth, sixth and fifth iterations) and were still
+inserting antenna diodes and routing the changed nets again. The term
+encoder (19,964 and then 8,420 violations) was still in detailed routing,
+about 1 hour 20 minutes after it started, with each optimization iteration
+taking 15 to 25 minutes on the shared machine. The
 command processor fails setup after global routing by 0.10 ns, on a path
 from ``u_fetch.fetch_layer[0]`` through 28 cells, most of them a ripple
 carry chain, to the output ``cmd_rd_cmd[36]``. The clock reaches the launching flop after
