@@ -424,16 +424,17 @@ Unit         Array  Cells        Die (mm2) Setup          Hold           DRC    
 Four runs had not finished when these figures were taken. The DRC column
 gives the violations after the last complete iteration of the detailed
 router. The command processor, the DMA and the post-processor reached zero
-router violations (in the fifth, sixth and fifth iterations) and were still
-inserting antenna diodes and routing the changed nets again. The term
-encoder (19,964 and then 8,420 violations) was still in detailed routing,
-about 1 hour 20 minutes after it started, with each optimization iteration
-taking 15 to 25 minutes on the shared machine. The
-command processor fails setup after global routing by 0.10 ns, on a path
-from ``u_fetch.fetch_layer[0]`` through 28 cells, most of them a ripple
-carry chain, to the output ``cmd_rd_cmd[36]``. The clock reaches the launching flop after
-1.64 ns, which the output budget of 3.75 ns does not allow for, so the path
-has 7.1 ns for its logic.
+router violations (after six, six and five optimization iterations) and
+were still inserting antenna diodes and routing the changed nets again.
+The term encoder (19,964 and then 8,420 violations) was still in detailed
+routing, about 1 hour 20 minutes after it started, with each optimization
+iteration taking 15 to 25 minutes on the shared machine.
+
+The command processor fails setup after global routing by 0.10 ns, on a
+path from ``u_fetch.fetch_layer[0]`` through 28 cells, most of them a
+ripple carry chain, to the output ``cmd_rd_cmd[36]``. The clock reaches the
+launching flop after 1.64 ns, which the output budget of 3.75 ns does not
+allow for, so the path has 7.1 ns for its logic.
 
 The scratchpad failed global routing. After 30 extra iterations the router
 still had 2,286 overflowing edges (572 on Metal2, 415 on Metal3, 1,117 on
