@@ -106,7 +106,7 @@ processor time of its commands.
 | `make xcheck`, `make xcheck-job` | Icarus run of the RTL from unknown state, checking the ports through reset and one job |
 | `make synth` | hierarchical OpenROAD-flow synthesis of the whole block and OpenSTA at the slow and fast corners |
 | `make pnr`, `make pnr-check` | layout of one unit (`PNR_TOP`, the PE by default) and the check of its reports |
-| `make gate` | gate-level PE netlist: reset from unknown state in Icarus and one top-level case in Verilator |
+| `make gate` | gate-level netlist of `PNR_TOP`: reset from unknown state in Icarus and one top-level case in Verilator (a unit testbench for the reduced units) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 Icarus Verilog, Python 3 with NumPy, onnx and onnxruntime, and for the flow
@@ -135,15 +135,39 @@ its pushes by a sweep of delays rather than by the model.
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count; 6 of them run in CI | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
-| Layout of the PE (`wf_pe`), the only unit laid out | no router DRC violation, worst setup +0.56 ns and hold +0.19 ns over the slow and fast corners | `make pnr` |
-| Routed PE netlist | leaves reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with it in all 64 positions | `make gate` |
+| Routed netlists of the PE and the register block | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL | `make gate PNR_TOP=wf_pe`, `make gate PNR_TOP=wf_regs` |
+| Synthesized netlists of the other units | leave reset from unknown state with every control output known (Icarus); the term encoder's unit testbench passes with its 2 by 2 netlist | `make gate-reset` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
 frontend and every module kept (`make synth`): 1,583,182 cells, 112,120 flops, 21.3 mm2 of standard cells and 3.2 mm2 of SRAM macros. The worst setup slack at the slow corner is +3.370 ns both as synthesized and with nets above fanout 32 buffered, and hold fails only at SRAM address pins (-0.166 ns). See
 `doc/implementation.rst` for the figures of each unit.
 
-This is not a release. A release passes `make pnr`, and only the PE has
-been laid out. The DMA stall target is also missed, as listed below.
+### Layout of the units
+
+Each unit is laid out on its own with the one `syn/config.mk` and
+`syn/constraint.sdc`, by `make pnr PNR_TOP=unit`. The term encoder and the
+post-processor are laid out at a 2 by 2 array of 16-lane PEs, chosen by the
+define `WF_PNR_SMALL` in `rtl/include/wf_params.vh`; the full-size build is
+unchanged. Slacks are the worst over the slow and fast corners at 80 MHz.
+
+| Unit | Array | Cells | Die | Worst setup / hold (ns) | Router DRC | Result |
+|---|---|---|---|---|---|---|
+| `wf_pe` | 8 x 8 | 16,558 | 0.650 mm2 | +0.56 / +0.19 | 0 | pass |
+| `wf_regs` | 8 x 8 | 644 | 0.039 mm2 | +2.53 / +0.19 | 0 | pass |
+| `wf_cmd` | 8 x 8 | 50,136 | 3.029 mm2 | -0.10 / +0.20 after global route | 0 so far | not finished |
+| `wf_dma` | 8 x 8 | 23,818 | 2.068 mm2 | +2.35 / +0.02 after global route | 0 so far | not finished |
+| `wf_spad` | 8 x 8 | 54,456 | 8.613 mm2 | +0.14 / +0.20 after clock tree | not routed | fail: global routing congested |
+| `wf_opf` | 8 x 8 | 163,093 | 5.701 mm2 | +2.35 / +0.20 at floorplan | not routed | not laid out |
+| `wf_tenc` | 2 x 2 | 37,176 | 1.544 mm2 | +3.66 / +0.20 after global route | in detailed routing | not finished |
+| `wf_post` | 2 x 2 | 29,030 | 1.368 mm2 | +2.29 / +0.20 after global route | 0 so far | not finished |
+
+"Not finished" rows were still in the flow when these figures were taken
+and have no final report; their figures are the last stage's. See
+`doc/implementation.rst` for the runs.
+
+This is not a release. A release passes `make pnr` on every unit, and only
+the PE and the register block have passed. The DMA stall target is also
+missed, as listed below.
 
 ## Known issues
 
@@ -156,14 +180,27 @@ found by a probe or by reading the design.
   guide, Where the model is not exact). The model does not delay a step
   whose operand reads come late, follows the weight chunk rules back over
   two chunks only, and its DMA_WAIT is above the design's on most layers.
-- The block as a whole has not passed layout. `make pnr` lays out one unit
-  at a time, and only the PE has been laid out. It passes, but the command
-  processor, the DMA, the scratchpad with its macros, the operand fetch,
-  the term encoder, the post-processor and the register block have not
-  been through the flow. The larger of them (43,699 to 175,708 cells as
-  synthesized) need several hours of routing each at the rate the PE
-  routed. The PE passed on its third attempt, after the core utilization
-  was lowered from 45% to 35% and the placement density from 0.60 to 0.55.
+- The block as a whole has not passed layout. Only the PE and the register
+  block pass `make pnr`. The command processor fails setup by 0.10 ns after
+  global routing on a path into its output `cmd_rd_cmd[36]` (28 cells,
+  mostly a ripple carry, with 1.64 ns of clock latency charged against the
+  output budget), which needs an RTL change. The scratchpad's global
+  routing ended congested (2,286 overflowing edges in the channels between
+  activation-bank macros stacked by the macro placer), so it needs a
+  larger halo or a placement by hand. The operand fetch cannot shrink with
+  the array define, because its column rotation is written for 8 columns,
+  and at 147,650 cells it was not laid out. The DMA, term encoder and
+  post-processor runs had not finished when these figures were taken, and
+  the DMA's hold margin after global routing is only +0.02 ns. The DMA
+  runs with `SKIP_INCREMENTAL_REPAIR`, because the incremental global router
+  stopped on a heap underflow (GRT-0183).
+- Gate-level runs of the routed netlists were made for the PE and the
+  register block only. The other units' synthesized netlists pass the reset
+  check from unknown state, and the top-level gate build with SRAM macros
+  (DMA, scratchpad) has not been run. The reference model takes only the
+  8 by 8 array, so the reduced term encoder is checked in its own unit
+  testbench, and the reduced post-processor only by the reset check,
+  because its unit testbench's vectors are fixed at 8 channels.
 - Hold fails before placement at SRAM address pins of the DMA buffers
   (-0.166 ns) and the scratchpad weight banks (-0.128 ns), left to the
   flow's hold repair after clock tree synthesis. The whole block has only
