@@ -232,11 +232,12 @@ found by a probe or by reading the design.
   count a store in flight as complete makes it fire in `chain3_fence`, but
   faults that send a load before its store's first address are caught only
   by the output check.
-- CI has not been timed on two cores. `.ci/run` from a fresh clone with an
-  empty HOME took 22 minutes on an eight-core machine while `make targets`
-  ran beside it, with `make ci` at 1,308 s and 3,224 s of processor time
-  (218 passed, 0 failed). From that processor time it needs about 27
-  minutes on two cores, just inside the aim of half an hour.
+- CI misses its aim of half an hour on two cores. `.ci/run` from a fresh
+  clone with an empty HOME, restricted to two cores (`taskset -c 0,1`)
+  while unit layouts ran on the other cores, took 36 min 41 s: `make ci`
+  2,186 s with 3,324 s of processor time, 465 passed, 0 failed. The NPU's
+  steps took 1,583 s of it (mutants 651 s, top-level cases 341 s, unit
+  tests 324 s) and the radar chain's 603 s.
 
 ## Radar chain
 
@@ -331,7 +332,7 @@ every channel, by the make target named beside them.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line and branch coverage of `rtl/rdr` | 99.8% of lines, 98.2% of branches, 54 of 55 cover points | `make rdr-coverage-report` after `make rdr-test-units rdr-test-top-cov` |
+| Line and branch coverage of `rtl/rdr` | 99.8% of lines, 98.3% of branches, 54 of 55 cover points | `make rdr-coverage-report` after `make rdr-test-units rdr-test-top-cov` |
 | Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived | `make rdr-mutants` |
 | Proofs | 5 proofs: frame queue and chirp credits by k-induction, DMA read (depth 14 and 16), DMA write (depth 16 and 24) and detection FIFO (depth 24, at 8 entries) bounded | `make rdr-formal` |
 | Model self-test | 93 of 93 checks, including the FFT accuracy bound against NumPy's FFT and point targets found by both the fixed-point model and a floating-point chain | `make rdr-selftest` |
