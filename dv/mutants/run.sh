@@ -45,13 +45,9 @@ run_test() {
   local make_jobs=${JOBS:-$(($(nproc) / jobs))}
   [ "$make_jobs" -ge 1 ] || make_jobs=1
   case $test in
-    unit-*)
-      timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" \
-        UNIT_OPT="$opt" > "$log" 2>&1
-      status=$?
-      judge "$status" "$dir/build/$test/sim" "$dir/build/$test/build.log" "$dir/build/$test/run.log"
-      ;;
-    rdr-unit-*)
+    unit-* | rdr-unit-*)
+      # Judge on the whole make log, which holds the run's output and also
+      # the abort message of a simulation that ran out of memory
       timeout "$timeout" make -C "$dir" "$test" BUILD="$dir/build" JOBS="$make_jobs" \
         UNIT_OPT="$opt" > "$log" 2>&1
       status=$?
