@@ -91,10 +91,8 @@ module wf_cmd_check (
   wire [LTILE_GROUPS_W-1:0] tile_groups = word_tile[LTILE_GROUPS_LSB+:LTILE_GROUPS_W];
   wire [LTILE_SLOT_W-1:0] in_a = word_tile[LTILE_IN_A_LSB+:LTILE_SLOT_W];
   wire [LTILE_SLOT_W-1:0] in_b = word_tile[LTILE_IN_B_LSB+:LTILE_SLOT_W];
-  wire in_dbl = word_tile[LTILE_IN_DBL_BIT];
   wire [LTILE_SLOT_W-1:0] out_a = word_tile[LTILE_OUT_A_LSB+:LTILE_SLOT_W];
   wire [LTILE_SLOT_W-1:0] out_b = word_tile[LTILE_OUT_B_LSB+:LTILE_SLOT_W];
-  wire out_dbl = word_tile[LTILE_OUT_DBL_BIT];
   wire [LPITCH_ROW_W-1:0] in_pitch = word_pitch[LPITCH_IN_ROW_LSB+:LPITCH_ROW_W];
   wire [LPITCH_ROW_W-1:0] out_pitch = word_pitch[LPITCH_OUT_ROW_LSB+:LPITCH_ROW_W];
   wire [LPITCH_PIX_W-1:0] out_pix = word_pitch[LPITCH_OUT_PIX_LSB+:LPITCH_PIX_W];
@@ -109,6 +107,10 @@ module wf_cmd_check (
   wire is_dw = (op == OP_DWCONV);
   wire is_fc = (op == OP_FC);
   wire out_s2 = cas_out & next_s2;
+
+  // Fully connected layers use slots IN_A and OUT_A alone
+  wire in_dbl = word_tile[LTILE_IN_DBL_BIT] && !is_fc;
+  wire out_dbl = word_tile[LTILE_OUT_DBL_BIT] && !is_fc;
 
   reg [STAGES-1:0] stage_valid;
 
