@@ -48,20 +48,22 @@ Every burst is INCR with 8-byte beats (``AxSIZE = 3``), 1 to 16 beats long,
 and never crosses a 4 KiB boundary. Every write beat has ``WSTRB = 8'hFF``.
 ``ARID`` and ``AWID`` are 0, ``AxLOCK`` is 0, ``AxCACHE`` is ``4'b0010`` and
 ``AxPROT`` is 0. The block keeps up to 8 read bursts (and at most 64 beats)
-and up to 8 write bursts outstanding. It never holds ``RREADY`` low for lack of
-buffer space and never lowers ``BREADY`` outside reset. A write address is
-issued only when the whole burst's data is ready, so ``WVALID`` follows
-``AWVALID`` closely. Responses are expected in order (one ID). Any response
-other than OKAY is an error of the layer that owns the burst.
+and up to 8 write bursts outstanding. ``RREADY`` and ``BREADY`` are high
+whenever the ports are out of reset. A write address is issued only when the
+whole burst's data is ready, so ``WVALID`` follows ``AWVALID`` closely.
+Responses are expected in order (one ID). Any response other than OKAY is an
+error of the layer that owns the burst.
 
 APB4 slave
 ~~~~~~~~~~
 
 Accesses complete with zero wait states. An access to an address that is not
 in the register map completes with ``PSLVERR`` high, and a write to it has no
-effect. Writes honour ``PSTRB`` byte by byte. While the synchronized reset is
-asserted ``PREADY`` is low, so an access presented during or in the first
-cycles after reset is held and completes once the internal reset releases.
+effect. A write to a read-only register or field has no effect and completes
+without ``PSLVERR``. Writes honour ``PSTRB`` byte by byte. While the
+synchronized reset is asserted ``PREADY`` is low, so an access presented
+during or in the first cycles after reset is held and completes once the
+internal reset releases.
 
 Reset
 ~~~~~
@@ -118,6 +120,7 @@ IRQ_STATUS    2      ABORT   0      an abort finished
 IRQ_STATUS    3      PUSH    0      a job push was refused
 JOB_ADDR      31:6   ADDR    0      descriptor address; bits 5:0 read as 0
 JOB_PUSH      7:0    COUNT   -      layer count; the write pushes (JOB_ADDR, COUNT)
+                                    when ``PSTRB[0]`` is set
 ERR_INFO      7:0    CODE    0      error code
 ERR_INFO      15:8   LAYER   0      index of the failing layer within its job
 ERR_INFO      31:24  JOB     0      job number of the failing job
@@ -388,7 +391,10 @@ A pass computes 8 output channels by 16 output pixels: rows ``y`` and
 8). For each chunk the pass runs one step for row ``y`` and, if row ``y + 1``
 is inside the row tile, one step for row ``y + 1`` with the same weights.
 A step gives each PE column the 16 activations of its pixel for the chunk and
-each PE row the 16 weights of its filter. Passes are ordered by filter group,
+each PE row the 16 weights of its filter. In a depthwise step of filter group
+``g``, PE row ``r`` holds the weight of channel ``8 g + r`` in one lane
+position, every column holds that channel's activation in the same position,
+and no other lane position holds a weight. Passes are ordered by filter group,
 then row pair, then column block, within each weight tile of each row tile.
 
 For lane position ``l``, let ``A_l`` be the largest activation term count over
@@ -591,7 +597,8 @@ JOBS_DONE and IRQ_STATUS.JOB do.
 
 Writing CTRL.ABORT stops issuing at once, retires every outstanding burst,
 clears all engine state including layers in progress, discards the queued
-jobs and sets IRQ_STATUS.ABORT. No status record is written for an aborted
+jobs and sets IRQ_STATUS.ABORT. An abort leaves ERR_INFO unchanged, also
+when it cuts an error drain. No status record is written for an aborted
 layer, and records still queued at the abort are discarded, so a layer that
 completed just before the abort can lack its record. Job pushes are refused from the error or abort until software clears
 IRQ_STATUS.ERROR and IRQ_STATUS.ABORT.
