@@ -58,20 +58,21 @@ Every burst is INCR with 8-byte beats (``AxSIZE = 3``), 1 to 16 beats long,
 and never crosses a 4 KiB boundary. Every write beat has ``WSTRB = 8'hFF``.
 ``ARID`` and ``AWID`` are 0, ``AxLOCK`` is 0, ``AxCACHE`` is ``4'b0010`` and
 ``AxPROT`` is 0. The block keeps up to 8 read bursts and up to 8 write bursts
-outstanding. It never holds ``RREADY`` low for lack of buffer space and never
-lowers ``BREADY`` outside reset. A write address is issued only when the
-whole burst's data is available inside the block. Responses are expected in
-order (one ID). Any response other than OKAY is an error of the frame that
-owns the burst.
+outstanding. ``RREADY`` and ``BREADY`` are high whenever the ports are out of
+reset. A write address is issued only when the whole burst's data is
+available inside the block. Responses are expected in order (one ID). Any
+response other than OKAY is an error of the frame that owns the burst.
 
 APB4 slave
 ~~~~~~~~~~
 
 Accesses complete with zero wait states. An access to an address that is not
 in the register map completes with ``PSLVERR`` high, and a write to it has no
-effect. Writes honour ``PSTRB`` byte by byte. While the synchronized reset is
-asserted ``PREADY`` is low, so an access presented during or in the first
-cycles after reset is held and completes once the internal reset releases.
+effect. A write to a read-only register or field has no effect and completes
+without ``PSLVERR``. Writes honour ``PSTRB`` byte by byte. While the
+synchronized reset is asserted ``PREADY`` is low, so an access presented
+during or in the first cycles after reset is held and completes once the
+internal reset releases.
 
 chirp_tick
 ~~~~~~~~~~
@@ -183,13 +184,13 @@ Value Pass
 Frames
 ------
 
-Write FRAME_ADDR, then write any value to FRAME_PUSH. The push places the
-address in the frame queue, which holds 2 frames that have not started.
-Frames are numbered from 0 in the order they are accepted, modulo 2^32. A
-push is refused, and IRQ_STATUS.PUSH is set, when the queue is full, while
-an abort or error drain is under way, or while IRQ_STATUS.ERROR or
-IRQ_STATUS.ABORT is set. A refused push leaves the queue unchanged and takes
-no number.
+Write FRAME_ADDR, then write any value to FRAME_PUSH with at least one
+``PSTRB`` bit set. The push places the address in the frame queue, which
+holds 2 frames that have not started. Frames are numbered from 0 in the
+order they are accepted, modulo 2^32. A push is refused, and IRQ_STATUS.PUSH
+is set, when the queue is full, while an abort or error drain is under way,
+or while IRQ_STATUS.ERROR or IRQ_STATUS.ABORT is set. A refused push leaves
+the queue unchanged and takes no number.
 
 Frames start in order while CTRL.ENABLE is set. One frame runs at a time.
 The descriptor of the frame at the head of the queue is read and checked
@@ -372,8 +373,8 @@ A frame starts in the cycle in which its first window table read is
 requested. The range pass ends when its last cube write is done, the Doppler
 pass when its last map row has been handed to the write engine, the CFAR
 pass when its last cell has been tested, and the angle pass when its last
-detection record has been handed to the write engine (or, with no record, at
-the end of the CFAR pass). An end is counted in the cycle in which the unit
+detection record has been handed to the write engine or when the CFAR pass
+ends, whichever is later. An end is counted in the cycle in which the unit
 that sees it reports it, which can follow the event by a few pipeline cycles
 (up to G + T + 17 for the CFAR pass).
 
@@ -605,10 +606,11 @@ COUNT or DEBT otherwise. A frame that fails its descriptor check or is
 discarded from the queue takes and removes nothing.
 
 CTRL.CREDIT_CLR sets COUNT and DEBT to 0, for use when you restart the front
-end. A tick in the same cycle is lost. A tick that would take COUNT above
-65535 leaves it at 65535 and is an error (CREDIT_OVF) of the running frame,
-or, with no frame running, an error reported at once with FRAME the number
-the next accepted push would take.
+end. CREDIT_CLR acts in the cycle after the access phase of its write: earlier
+ticks are cleared, a tick in that cycle is lost, and later ticks count. A
+tick that would take COUNT above 65535 leaves it at 65535 and is an error
+(CREDIT_OVF) of the running frame, or, with no frame running, an error
+reported at once with FRAME the number the next accepted push would take.
 
 Errors, abort and interrupts
 ----------------------------
@@ -673,7 +675,7 @@ ERROR or ABORT is pending
 W1C and a new event on one bit     the bit stays set
 A tick and a credit taken in one   both apply
 cycle
-A tick and CREDIT_CLR in one cycle COUNT and DEBT are 0 and the tick is lost
+A tick when CREDIT_CLR acts        COUNT and DEBT are 0 and the tick is lost
 ABORT while idle                   IRQ_STATUS.ABORT is set within 8 cycles
 ABORT during an error drain        the drain completes as an abort (ABORT set,
                                    ERROR not set)
