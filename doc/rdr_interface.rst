@@ -150,7 +150,9 @@ FRAME_ADDR    31:3   ADDR        0      descriptor address; bits 2:0 read as 0
 ERR_INFO      7:0    CODE        0      error code
 ERR_INFO      15:8   FIELD       0      byte offset of the failing descriptor word,
                                         0xFF when the error has no field
-ERR_INFO      18:16  PASS        0      pass in which the error occurred
+ERR_INFO      18:16  PASS        0      pass running when the error is recorded,
+                                        which for a late write response can be
+                                        a pass after that of its transfer
 ERR_INFO      31:24  FRAME       0      bits 7:0 of the failing frame's number
 CREDITS       15:0   COUNT       0      ticks not yet taken by a frame
 CREDITS       31:16  DEBT        0      ticks owed by a failed frame
@@ -370,7 +372,8 @@ Offset Field        Description
 ====== ============ ==========================================================
 
 A frame starts in the cycle in which its first window table read is
-requested. The range pass ends when its last cube write is done, the Doppler
+requested. Its ARVALID follows the start by 3 cycles when no other read
+waits. The range pass ends when its last cube write is done, the Doppler
 pass when its last map row has been handed to the write engine, the CFAR
 pass when its last cell has been tested, and the angle pass when its last
 detection record has been handed to the write engine or when the CFAR pass
