@@ -375,7 +375,8 @@ Requantization           the two R1 values, 20,000 random values with FP32
                          rounding done by ``struct``, ties to even
 Packing                  map words round trip with channel 0 in the low byte
 Descriptor check         each code one past its limit and valid layers at
-                         the limit
+                         the limit, fully connected layers with T, TG and
+                         the second slots filled
 Random layers            60 random layers of every type and precision against
                          the naive reference, outputs and STEPS, STEPPING and
                          PAIRS
@@ -602,6 +603,11 @@ fc_eight_segments            fully connected, 14,424 weight words in eight
 fc_rows_stored               a map of width 6 into two fully connected
                              layers, the first with INT16 outputs in five
                              groups (C1)
+fc_ignored_fields            fully connected layers with T and TG of 0 or
+                             out of range and IN_B, IN_DBL, OUT_B and
+                             OUT_DBL that would clash
+fc_casout_pair               a fully connected layer with CASOUT and
+                             OUT_DBL into a 1x1 CASIN convolution
 out16_drain_1x1              INT16 outputs of a 1x1 layer whose passes wait
                              for the drain (C2)
 record_error_in_flight       an error response to one job's status record

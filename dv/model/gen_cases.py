@@ -621,6 +621,61 @@ def fc_eight_segments():
     return single_job(c, [layer])
 
 
+@case("fc_ignored_fields")
+def fc_ignored_fields():
+    c = Case("fc_ignored_fields", 150)
+
+    # Fill T, TG and the second slots, which a fully connected layer ignores, so that each
+    # job would fail BAD_TILE or SLOT_CLASH if they were read
+    settings = [
+        (25, 5, 1, 0, dict(t=0, tg=0, in_b=0, in_dbl=False, out_b=0, out_dbl=True)),
+        (40, 10, 1, 0, dict(t=0, tg=0, in_b=1, in_dbl=True, out_b=0, out_dbl=False)),
+        (33, 8, 1, 0, dict(t=0, tg=0, in_b=0, in_dbl=True, out_b=1, out_dbl=True)),
+        (28, 6, 3, 2, dict(t=0x2B, tg=0xFF, in_b=3, in_dbl=True, out_b=2, out_dbl=True)),
+        (37, 7, 2, 1, dict(t=0, tg=0x80, in_b=2, in_dbl=True, out_b=1, out_dbl=True)),
+    ]
+    jobs = []
+    for phase, (in_c, out_c, in_a, out_a, fields) in enumerate(settings):
+        layer = make_layer(c, 1, 1, in_c, out_c, op=OP_FC, relu=bool(phase & 1))
+        layer.in_a, layer.out_a = in_a, out_a
+        for key, value in fields.items():
+            setattr(layer, key, value)
+        jobs.append(c.add_job([layer], phase=phase))
+    ltile = [job["layers"][0].words32()[3] for job in jobs]
+    assert ltile[:3] == [0x10010000, 0x00150000, 0x14110000], [f"{w:08x}" for w in ltile]
+    c.finish()
+
+    c.standard_start(axi_seed=c.seed)
+    for job, word in zip(jobs, ltile):
+        c.line(f"# LTILE {word:08x}")
+        c.push(job)
+        c.wait_irq(0x1, err_info=0)
+    c.finish_script()
+    return c
+
+
+@case("fc_casout_pair")
+def fc_casout_pair():
+    c = Case("fc_casout_pair", 151)
+
+    # Keep a fully connected output on chip for a 1x1 convolution, with OUT_DBL set, which
+    # the fully connected layer ignores
+    first = make_layer(c, 1, 1, 36, 12, op=OP_FC, casout=True, relu=True)
+    first.in_a, first.out_a = 1, 2
+    first.out_b, first.out_dbl = 3, True
+    vector = chain_inputs(first, read_back(c, first))
+    second = make_layer(c, 1, 1, 12, 16, k=1, pad=0, inputs=vector, place_input=False,
+                        casin=True)
+    second.in_a, second.out_a = first.out_a, 0
+    job = c.add_job([first, second])
+    c.finish()
+    c.standard_start(axi_seed=c.seed)
+    c.push(job)
+    c.wait_irq(0x1, err_info=0)
+    c.finish_script()
+    return c
+
+
 # Errors, aborts and resets in traffic
 
 def traffic_layer(c, **options):

@@ -212,6 +212,32 @@ def test_checks():
         got = check_layer(layer)
         report(f"{name} gives {code:#04x}", got == code, f"got {got:#04x}")
 
+    # Fully connected layers ignore T, TG, IN_B, IN_DBL, OUT_B and OUT_DBL
+    def fully_connected():
+        return Layer(op=OP_FC, kh=1, kw=1, in_w=1, in_h=1, in_c=40, out_c=8, t=0, tg=0,
+                     in_a=1, in_b=0, out_a=0, out_b=0, in_pitch=5, out_pitch=1, out_pix=1,
+                     in_addr=0x1000, w_addr=0x2000, out_addr=0x3000)
+
+    tiles = [
+        ("LTILE 10010000", {"out_dbl": True}, True, 0x00),
+        ("LTILE 00150000", {"in_b": 1, "in_dbl": True}, True, 0x00),
+        ("LTILE 14110000", {"in_dbl": True, "out_b": 1, "out_dbl": True}, True, 0x00),
+        ("T odd, TG 255, second slots equal", {"t": 0x2B, "tg": 0xFF, "in_b": 1,
+                                               "in_dbl": True, "out_dbl": True}, True, 0x00),
+        ("CASOUT with OUT_DBL", {"casout": True, "out_b": 2, "out_dbl": True}, False, 0x00),
+        ("IN_A equal to OUT_A", {"out_a": 1}, True, 0x14),
+    ]
+    for name, fields, last, code in tiles:
+        layer = fully_connected()
+        for key, value in fields.items():
+            setattr(layer, key, value)
+        got = check_layer(layer, last=last)
+        report(f"fully connected, {name} gives {code:#04x}", got == code, f"got {got:#04x}")
+    layer = base()
+    layer.casout, layer.out_dbl = True, True
+    got = check_layer(layer, last=False)
+    report("convolution CASOUT with OUT_DBL gives 0x16", got == 0x16, f"got {got:#04x}")
+
 
 def test_gesture():
     print("Gesture network and random layers against onnxruntime")

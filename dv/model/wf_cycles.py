@@ -570,6 +570,11 @@ class JobModel:
         last_unit = self.units[-1]
         self.commands.append((m, first_unit, last_unit.index, True))
         self.slot_release[layer.in_a] = ("unit", last_unit.index)
+
+        # Keep the vector in its slot for the next layer, or store it
+        if layer.casout:
+            self.slot_release[layer.out_a] = None
+            return
         store = StoreItem(m, [([(layer.out_addr, layer.out_wpp)], None)], layer.out_addr,
                           layer.out_addr + 8 * layer.out_wpp, last_unit.index)
         self.stores.append(store)
