@@ -224,7 +224,8 @@ Scenario              Script
                       frame's Doppler pass (``running 1``)
 ``reset``             reset in one pass (``live 1``: abort, idle, then reset
                       on a live bus), then a fresh frame
-``apb_reset``         APB reads in the first cycle after three resets
+``apb_reset``         APB reads in the first cycle after three resets, with
+                      PWDATA moving in every cycle while each read waits
 ``sequence``          frames pushed one at a time, each completing or
                       failing its descriptor check
 ``random``            ``count`` random frames drawn from the case's seed,

@@ -433,6 +433,11 @@ Command                      Action
 ``reset <cycles>``           hold ``rst_n`` low for n cycles mid-operation
 ``apb_at_reset <a> <e> <m>`` release the pending reset and read in the first
                              cycle after ``rst_n`` rises
+``apb_held_rd <a> <e> <m>``  start a read in reset, hold it for 4 cycles of
+                             its access phase, release ``rst_n`` and check
+                             the data and that the read completes at the
+                             fourth edge
+``apb_held_wr <a> <d>``      the same for a write
 ``dump <file>``              write every word the block wrote
 ``end``                      end of the script
 ============================ ================================================
@@ -545,6 +550,14 @@ after a longer gap. The ``irq`` check found the port rising one cycle
 after the count, in 24 of the 41 runs. The register block now registers
 ``irq`` from the next status and enable, and the CI list passes.
 
+The APB checker (``wf_apb_chk.sv``, bound to ``wf_regs``) requires PSEL,
+PENABLE, PADDR and PWRITE to stay stable through every wait state, and PWDATA
+and PSTRB only in a write, as APB4 does. The host drives new PWDATA in every
+cycle of a read, so a read held over a reset release shows that the checker
+accepts it. The top checker (``wf_top_chk.sv``) requires PREADY low until the
+third edge after ``rst_n`` rises and every access to complete without wait
+states after it.
+
 Case list
 ~~~~~~~~~
 
@@ -590,6 +603,8 @@ reset_mid_layer              reset in a layer, an APB read in the first
                              cycle after it, then a fresh job
 apb_after_reset              APB read in the first cycle after reset,
                              register reset values
+apb_held_reset               reads and writes held over a reset release,
+                             PWDATA moving in every cycle of a read
 gesture_net                  the onnxruntime network as one job
 gesture_stream               the network cascaded on chip, four frames
                              pushed as queued jobs

@@ -22,18 +22,19 @@ module wf_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
   else $error("APB penable without psel");
 
-  // Hold the transfer while the slave waits
+  // Hold the transfer while the slave waits. PWDATA and PSTRB carry nothing in a read, so
+  // they are held only in a write.
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=>
       psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
-  ) && $stable(
+  ) && (!pwrite || $stable(
       pwdata
   ) && $stable(
       pstrb
-  ))
+  )))
   else $error("APB transfer changed while waiting");
 
   // Skip the first edge, where a flop that powered up without a reset edge is still unknown

@@ -12,7 +12,7 @@ import numpy as np
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from wf_case import (CTRL_RUN, REG_CTRL, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
+from wf_case import (CTRL_RUN, REG_CTRL, REG_ERR_INFO, REG_ID, REG_IRQ_ENABLE,  # noqa: E402
                      REG_IRQ_STATUS, REG_JOB_ADDR, REG_JOB_PUSH, REG_JOBS_DONE, REG_STATUS,
                      Case, read_map)
 from wf_cycles import JobModel  # noqa: E402
@@ -980,6 +980,30 @@ def apb_after_reset():
     c.finish_script()
     return c
 
+
+
+@case("apb_held_reset")
+def apb_held_reset():
+    c = Case("apb_held_reset", 152)
+    job = c.add_job([make_layer(c, 8, 8, 8, 8)])
+    c.finish()
+
+    # Hold a read, whose PWDATA moves in every cycle, and then a write over a reset release
+    c.line(f"axi 40 80 {c.seed}")
+    c.line("mem mem.hex")
+    c.line(f"apb_held_rd {REG_ID:03x} 57464e50 ffffffff")
+    c.line(f"apb_held_wr {REG_JOB_ADDR:03x} a5c3f0ff")
+    c.line(f"apb_rd {REG_JOB_ADDR:03x} a5c3f0c0 ffffffff")
+    c.line(f"apb_held_rd {REG_JOB_ADDR:03x} 0 ffffffff")
+    c.line(f"apb_held_wr {REG_IRQ_ENABLE:03x} f")
+    c.line(f"apb_rd {REG_IRQ_ENABLE:03x} f ffffffff")
+
+    # Run a job after the held accesses
+    c.line(f"apb_wr {REG_CTRL:03x} {CTRL_RUN:x}")
+    c.push(job)
+    c.wait_irq(0x1)
+    c.finish_script()
+    return c
 
 
 @case("gesture_net")

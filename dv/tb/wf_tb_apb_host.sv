@@ -67,7 +67,8 @@ module wf_tb_apb_host (
     pprot = 0;
   end
 
-  // Run the APB phases; the host is outside the block's reset domain
+  // Run the APB phases; the host is outside the block's reset domain. A read drives new
+  // PWDATA in every cycle, which APB4 allows, so that the checkers see it move.
   always @(posedge clk) begin
     case (phase)
       Idle, Access: begin
@@ -79,6 +80,7 @@ module wf_tb_apb_host (
             penable <= 0;
             phase = Idle;
           end else begin
+            if (!current.write) pwdata <= $urandom;
             waits++;
             if (waits == StallLimit) begin
               error_count++;
@@ -105,6 +107,7 @@ module wf_tb_apb_host (
         end
       end
       Setup: begin
+        if (!current.write) pwdata <= $urandom;
         penable <= 1;
         phase = Access;
       end
@@ -153,6 +156,16 @@ module wf_tb_apb_host (
     data = result.data;
     slverr = result.slverr;
     wait_states = result.waits;
+  endtask
+
+  // Collect an access posted earlier, with the cycle of the edge that completed it
+  task automatic finish_timed(input int tag, output logic [31:0] data, output logic slverr,
+                              output longint done_cycle);
+    result_t result;
+    collect(tag, result);
+    data = result.data;
+    slverr = result.slverr;
+    done_cycle = result.done_cycle;
   endtask
 
 endmodule

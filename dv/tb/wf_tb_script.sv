@@ -13,6 +13,8 @@ module wf_tb_script (
   localparam int ClockPs = 12500;
   localparam int StartResetCycles = 5;
   localparam int AtResetCycles = 4;
+  localparam int HeldCycles = 4;
+  localparam int ReleaseEdges = 3;
   localparam int IdlePollCycles = 16;
   localparam int ReadWaitLimit = 200_000;
 
@@ -249,6 +251,57 @@ module wf_tb_script (
     resume_polls();
   endtask
 
+  // Start an access in reset and hold it in its access phase until reset releases. PREADY
+  // rises on the third edge after rst_n, so the host takes the access on the fourth.
+  task automatic access_held(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                             input logic [31:0] mask);
+    string kind;
+    int tag;
+    longint released;
+    longint done_cycle;
+    int done_edge;
+    logic [31:0] read_data;
+    logic slverr;
+    kind = write ? "write" : "read";
+    if (rst_n) assert_reset(AtResetCycles);
+    tag = tb_top.u_apb.post(write, addr, data, write ? 4'hF : 4'h0);
+    wait (tb_top.u_apb.psel === 1'b1);
+    repeat (HeldCycles) @(posedge clk);
+    #((1 + rand32() % (ClockPs - 1)) * 1ps);
+    rst_n = 1;
+    released = cycle;
+    note($sformatf("reset released under an APB %s held for %0d cycles", kind, HeldCycles));
+
+    // Check the edge that completes the access and its response
+    tb_top.u_apb.finish_timed(tag, read_data, slverr, done_cycle);
+    done_edge = int'(done_cycle - released) + 1;
+    if (done_edge != ReleaseEdges + 1)
+      error($sformatf(
+            "APB %s %03h held over reset completed on edge %0d after rst_n rose",
+            kind,
+            addr,
+            done_edge
+            ));
+    if (slverr !== 1'b0) error($sformatf("APB %s %03h held over reset got PSLVERR", kind, addr));
+    if (!write && (read_data & mask) !== (data & mask))
+      error($sformatf(
+            "APB read %03h held over reset = %08h, expected %08h under mask %08h",
+            addr,
+            read_data,
+            data,
+            mask
+            ));
+    else
+      note($sformatf(
+           "APB %s %03h held over reset = %08h, completed on edge %0d",
+           kind,
+           addr,
+           write ? data : read_data,
+           done_edge
+           ));
+    resume_polls();
+  endtask
+
   task automatic wait_irq(input int limit);
     int waited = 0;
     while (irq !== 1'b1) begin
@@ -304,6 +357,8 @@ module wf_tb_script (
       "mem", "wait_irq", "wait_idle", "cycles", "reset", "apb_rd_err", "dump": return 1;
       "apb_wr", "apb_wr_err", "push", "rd_err", "wr_err", "wait_read": return 2;
       "axi", "apb_rd", "apb_at_reset", "mem_rd": return 3;
+      "apb_held_wr": return 2;
+      "apb_held_rd": return 3;
       "radar": return 4;
       default: return -1;
     endcase
@@ -365,6 +420,8 @@ module wf_tb_script (
         keep_reset = 1;
       end
       "apb_at_reset": read_at_reset(12'(hex(words[1])), hex(words[2]), hex(words[3]));
+      "apb_held_rd": access_held(0, 12'(hex(words[1])), hex(words[2]), hex(words[3]));
+      "apb_held_wr": access_held(1, 12'(hex(words[1])), hex(words[2]), 32'h0);
       "dump": begin
         int dumped;
         dumped = tb_top.u_mem.dump({out_dir, "/", words[1]});
