@@ -375,7 +375,8 @@ Requantization           the two R1 values, 20,000 random values with FP32
                          rounding done by ``struct``, ties to even
 Packing                  map words round trip with channel 0 in the low byte
 Descriptor check         each code one past its limit and valid layers at
-                         the limit
+                         the limit, fully connected layers with T, TG and
+                         the second slots filled
 Random layers            60 random layers of every type and precision against
                          the naive reference, outputs and STEPS, STEPPING and
                          PAIRS
@@ -432,6 +433,11 @@ Command                      Action
 ``reset <cycles>``           hold ``rst_n`` low for n cycles mid-operation
 ``apb_at_reset <a> <e> <m>`` release the pending reset and read in the first
                              cycle after ``rst_n`` rises
+``apb_held_rd <a> <e> <m>``  start a read in reset, hold it for 4 cycles of
+                             its access phase, release ``rst_n`` and check
+                             the data and that the read completes at the
+                             fourth edge
+``apb_held_wr <a> <d>``      the same for a write
 ``dump <file>``              write every word the block wrote
 ``end``                      end of the script
 ============================ ================================================
@@ -544,6 +550,14 @@ after a longer gap. The ``irq`` check found the port rising one cycle
 after the count, in 24 of the 41 runs. The register block now registers
 ``irq`` from the next status and enable, and the CI list passes.
 
+The APB checker (``wf_apb_chk.sv``, bound to ``wf_regs``) requires PSEL,
+PENABLE, PADDR and PWRITE to stay stable through every wait state, and PWDATA
+and PSTRB only in a write, as APB4 does. The host drives new PWDATA in every
+cycle of a read, so a read held over a reset release shows that the checker
+accepts it. The top checker (``wf_top_chk.sv``) requires PREADY low until the
+third edge after ``rst_n`` rises and every access to complete without wait
+states after it.
+
 Case list
 ~~~~~~~~~
 
@@ -589,6 +603,8 @@ reset_mid_layer              reset in a layer, an APB read in the first
                              cycle after it, then a fresh job
 apb_after_reset              APB read in the first cycle after reset,
                              register reset values
+apb_held_reset               reads and writes held over a reset release,
+                             PWDATA moving in every cycle of a read
 gesture_net                  the onnxruntime network as one job
 gesture_stream               the network cascaded on chip, four frames
                              pushed as queued jobs
@@ -602,6 +618,11 @@ fc_eight_segments            fully connected, 14,424 weight words in eight
 fc_rows_stored               a map of width 6 into two fully connected
                              layers, the first with INT16 outputs in five
                              groups (C1)
+fc_ignored_fields            fully connected layers with T and TG of 0 or
+                             out of range and IN_B, IN_DBL, OUT_B and
+                             OUT_DBL that would clash
+fc_casout_pair               a fully connected layer with CASOUT and
+                             OUT_DBL into a 1x1 CASIN convolution
 out16_drain_1x1              INT16 outputs of a 1x1 layer whose passes wait
                              for the drain (C2)
 record_error_in_flight       an error response to one job's status record
