@@ -353,8 +353,10 @@ module wf_cmd_seq (
 
         S_FCW_SEND: begin
           if (rd_ready) begin
-            rd_valid  <= 1'b0;
-            seq_state <= (seq_wgt_off + seq_wgt_words >= seq_total_words) ? S_ST_ADDR : S_FCW_CALC;
+            rd_valid <= 1'b0;
+            if (seq_wgt_off + seq_wgt_words < seq_total_words) seq_state <= S_FCW_CALC;
+            else if (ctx_cas_out) seq_state <= S_RT_NEXT;
+            else seq_state <= S_ST_ADDR;
           end
         end
 

@@ -212,11 +212,6 @@ found by a probe or by reading the design.
 - Verilator folds the cover points of a generate loop into one point, so
   combinations of operation and precision, kernel sizes, paddings and error
   codes are not measured apart.
-- `fc_casout_pair` fails. A fully connected layer with CASOUT, which the
-  specification allows, still stores its output vector at OUT_ADDR, and
-  that store releases the output slot, so the release by the CASIN layer
-  that follows finds the slot empty (`a_release_full` in `wf_cmd_tok_chk`).
-  The same layer with OUT_DBL clear fails in the same way.
 - A layer whose producer had more than 8 row tiles finds the producer's
   first stores gone from the 8-entry store table, so its load waits for
   every earlier store and gains no overlap.
