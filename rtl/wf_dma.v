@@ -194,12 +194,18 @@ module wf_dma (
 
   // Ignore response IDs because both directions use the one fixed ID
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       dma_resp_id_unused = |{bid, rid};
+  wire                 dma_resp_id_unused = |{bid, rid};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [7:0] dma_stores_done;
-  wire       dma_rd_idle;
-  wire       dma_wr_idle;
+  wire [          7:0] dma_stores_done;
+  wire                 dma_rd_idle;
+  wire                 dma_wr_idle;
+
+  // Error responses of this cycle, seen by both engines
+  wire                 dma_rd_resp_err;
+  wire [NPU_TAG_W-1:0] dma_rd_resp_tag;
+  wire                 dma_wr_resp_err;
+  wire [NPU_TAG_W-1:0] dma_wr_resp_tag;
 
   wf_dma_rd u_rd (
       .clk                  (clk),
@@ -211,6 +217,10 @@ module wf_dma (
       .dma_desc_data        (dma_desc_data),
       .dma_rd_err           (dma_rd_err),
       .dma_rd_err_tag       (dma_rd_err_tag),
+      .dma_rd_resp_err      (dma_rd_resp_err),
+      .dma_rd_resp_tag      (dma_rd_resp_tag),
+      .dma_wr_resp_err      (dma_wr_resp_err),
+      .dma_wr_resp_tag      (dma_wr_resp_tag),
       .cmd_flush            (cmd_flush),
       .cmd_clear            (cmd_clear),
       .dma_stores_done      (dma_stores_done),
@@ -257,6 +267,10 @@ module wf_dma (
       .dma_wr_done_err       (dma_wr_done_err),
       .dma_wr_done_tag       (dma_wr_done_tag),
       .dma_wr_done_status    (dma_wr_done_status),
+      .dma_wr_resp_err       (dma_wr_resp_err),
+      .dma_wr_resp_tag       (dma_wr_resp_tag),
+      .dma_rd_resp_err       (dma_rd_resp_err),
+      .dma_rd_resp_tag       (dma_rd_resp_tag),
       .cmd_flush             (cmd_flush),
       .cmd_clear             (cmd_clear),
       .dma_stores_done       (dma_stores_done),

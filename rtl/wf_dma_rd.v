@@ -10,6 +10,10 @@ module wf_dma_rd (
     dma_desc_data,
     dma_rd_err,
     dma_rd_err_tag,
+    dma_rd_resp_err,
+    dma_rd_resp_tag,
+    dma_wr_resp_err,
+    dma_wr_resp_tag,
     cmd_flush,
     cmd_clear,
     dma_stores_done,
@@ -57,6 +61,10 @@ module wf_dma_rd (
   output wire [4*AXI_DATA_W-1:0] dma_desc_data;
   output reg dma_rd_err;
   output reg [RCMD_TAG_W-1:0] dma_rd_err_tag;
+  output wire dma_rd_resp_err;
+  output wire [RCMD_TAG_W-1:0] dma_rd_resp_tag;
+  input wire dma_wr_resp_err;
+  input wire [RCMD_TAG_W-1:0] dma_wr_resp_tag;
   input wire cmd_flush;
   input wire cmd_clear;
   input wire [7:0] dma_stores_done;
@@ -201,9 +209,23 @@ module wf_dma_rd (
   wire rtag_valid;
   wire [RCMD_TAG_W-1:0] rtag;
 
-  wire ag_start = (ag_state == AG_WAIT) && ag_tok_ok && !cmd_flush && (ag_empty || route_cmd_ready);
+  // Earliest error tag of either engine since the last clear
+  reg rd_stop_valid;
+  reg [RCMD_TAG_W-1:0] rd_stop_tag;
+
+  // Hold a command of the failing layer or a later one. The raise also checks
+  // this cycle's error responses, so no such burst is raised after one.
+  wire [RCMD_TAG_W-1:0] ag_stop_gap = ag_tag - rd_stop_tag;
+  wire [RCMD_TAG_W-1:0] ag_rd_gap = ag_tag - dma_rd_resp_tag;
+  wire [RCMD_TAG_W-1:0] ag_wr_gap = ag_tag - dma_wr_resp_tag;
+  wire ag_held = rd_stop_valid && !ag_stop_gap[RCMD_TAG_W-1];
+  wire ag_stopped = ag_held || (dma_rd_resp_err && !ag_rd_gap[RCMD_TAG_W-1]) ||
+                    (dma_wr_resp_err && !ag_wr_gap[RCMD_TAG_W-1]);
+
+  wire ag_start = (ag_state == AG_WAIT) && ag_tok_ok && !cmd_flush && !ag_held &&
+                  (ag_empty || route_cmd_ready);
   wire ag_room = ({1'b0, ag_reserved} + {3'd0, ag_len} <= {1'b0, RBUF_WORDS});
-  wire ag_raise = (ag_state == AG_ADDR) && !ag_ar_valid && !cmd_flush && ag_room &&
+  wire ag_raise = (ag_state == AG_ADDR) && !ag_ar_valid && !cmd_flush && !ag_stopped && ag_room &&
                   (ag_outst < RD_OUTST_MAX) && route_tag_ready && rtag_ready;
   wire ag_fire = ag_ar_valid && arready;
 
@@ -432,6 +454,9 @@ module wf_dma_rd (
   );
 
   // Report error responses
+  assign dma_rd_resp_err = r_fire && (rresp != AXI_RESP_OKAY) && rtag_valid;
+  assign dma_rd_resp_tag = rtag;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_rd_err     <= 1'b0;
@@ -439,6 +464,26 @@ module wf_dma_rd (
     end else begin
       dma_rd_err <= r_fire && (rresp != AXI_RESP_OKAY) && rtag_valid && !cmd_clear;
       if (r_fire && (rresp != AXI_RESP_OKAY)) dma_rd_err_tag <= rtag;
+    end
+  end
+
+  // Keep the earliest error tag of both engines
+  wire [RCMD_TAG_W-1:0] stop_rd_gap = dma_rd_resp_tag - rd_stop_tag;
+  wire stop_rd_first = dma_rd_resp_err && (!rd_stop_valid || stop_rd_gap[RCMD_TAG_W-1]);
+  wire [RCMD_TAG_W-1:0] stop_pair_tag = stop_rd_first ? dma_rd_resp_tag : rd_stop_tag;
+  wire [RCMD_TAG_W-1:0] stop_wr_gap = dma_wr_resp_tag - stop_pair_tag;
+  wire stop_wr_first = dma_wr_resp_err &&
+      (!(rd_stop_valid || dma_rd_resp_err) || stop_wr_gap[RCMD_TAG_W-1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_stop_valid <= 1'b0;
+      rd_stop_tag   <= {RCMD_TAG_W{1'b0}};
+    end else if (cmd_clear) begin
+      rd_stop_valid <= 1'b0;
+    end else begin
+      rd_stop_valid <= rd_stop_valid || dma_rd_resp_err || dma_wr_resp_err;
+      rd_stop_tag   <= stop_wr_first ? dma_wr_resp_tag : stop_pair_tag;
     end
   end
 

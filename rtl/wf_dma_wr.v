@@ -13,6 +13,10 @@ module wf_dma_wr (
     dma_wr_done_err,
     dma_wr_done_tag,
     dma_wr_done_status,
+    dma_wr_resp_err,
+    dma_wr_resp_tag,
+    dma_rd_resp_err,
+    dma_rd_resp_tag,
     cmd_flush,
     cmd_clear,
     dma_stores_done,
@@ -57,6 +61,10 @@ module wf_dma_wr (
   output reg dma_wr_done_err;
   output reg [WCMD_TAG_W-1:0] dma_wr_done_tag;
   output reg dma_wr_done_status;
+  output wire dma_wr_resp_err;
+  output wire [WCMD_TAG_W-1:0] dma_wr_resp_tag;
+  input wire dma_rd_resp_err;
+  input wire [WCMD_TAG_W-1:0] dma_rd_resp_tag;
   input wire cmd_flush;
   input wire cmd_clear;
   output reg [7:0] dma_stores_done;
@@ -98,7 +106,6 @@ module wf_dma_wr (
   wire              wbuf_wr_ready;
   wire [       6:0] wbuf_level;
   wire [       4:0] pend_level;
-  wire              wlen_wr_ready;
   wire [       3:0] wlen_level;
   wire              bq_wr_ready;
   wire [       3:0] bq_level;
@@ -137,12 +144,16 @@ module wf_dma_wr (
   wire                   seq_idle;
   wire                   wr_quiet;
   reg  [ WBUF_LVL_W-1:0] wr_reserved;
+  reg                    wr_stop_valid;
+  reg  [ WCMD_TAG_W-1:0] wr_stop_tag;
 
   wf_dma_wr_seq u_seq (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .cmd_flush             (cmd_flush),
       .cmd_clear             (cmd_clear),
+      .dma_stop_valid        (wr_stop_valid),
+      .dma_stop_tag          (wr_stop_tag),
       .wq_valid              (wq_valid),
       .wq_cmd                (wq_cmd),
       .wq_pop                (wq_pop),
@@ -217,18 +228,34 @@ module wf_dma_wr (
   wire [AXI_ADDR_W-1:0] pend_addr = pend[SEQ_BURST_W-1-:AXI_ADDR_W];
   wire [3:0] pend_len_m1 = pend[WCMD_TAG_W+5:WCMD_TAG_W+2];
   wire [4:0] pend_len = {1'b0, pend_len_m1} + 5'd1;
+  wire [WCMD_TAG_W-1:0] pend_tag = pend[WCMD_TAG_W:1];
 
   // Raise an address once the whole burst is buffered
   reg [WBUF_LVL_W-1:0] wr_avail;
   reg [OUTST_W-1:0] wr_outst;
   reg [3:0] aw_len_m1;
   reg [BRESP_FIFO_W-1:0] aw_info;
+  wire wlen_ready;
 
-  wire aw_raise = pend_valid && !awvalid && !cmd_flush && (wr_outst < WR_OUTST_MAX) &&
-                  ({2'b00, pend_len} <= wr_avail);
+  // Stop a burst of the failing layer or a later one. The raise also checks
+  // this cycle's error responses, so no such burst is raised after one.
+  wire [WCMD_TAG_W-1:0] pend_stop_gap = pend_tag - wr_stop_tag;
+  wire [WCMD_TAG_W-1:0] pend_rd_gap = pend_tag - dma_rd_resp_tag;
+  wire [WCMD_TAG_W-1:0] pend_wr_gap = pend_tag - dma_wr_resp_tag;
+  wire pend_held = wr_stop_valid && !pend_stop_gap[WCMD_TAG_W-1];
+  wire pend_stopped = pend_held || (dma_rd_resp_err && !pend_rd_gap[WCMD_TAG_W-1]) ||
+                      (dma_wr_resp_err && !pend_wr_gap[WCMD_TAG_W-1]);
+  wire pend_whole = ({2'b00, pend_len} <= wr_avail);
+
+  wire aw_raise = pend_valid && !awvalid && !cmd_flush && !pend_stopped &&
+                  (wr_outst < WR_OUTST_MAX) && pend_whole;
   wire aw_fire = awvalid && awready;
 
-  assign pend_pop = aw_raise;
+  // Drop a stopped burst once its words are buffered. Its words then leave the
+  // buffer in order behind the beats of every addressed burst.
+  wire aw_drop = pend_valid && !awvalid && !cmd_flush && pend_held && pend_whole && wlen_ready;
+
+  assign pend_pop = aw_raise || aw_drop;
   assign awlen    = {4'd0, aw_len_m1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -250,27 +277,29 @@ module wf_dma_wr (
     end
   end
 
-  // Beats in flight per addressed burst
+  // Beats in flight per addressed or dropped burst
+  wire                    wlen_push = aw_fire || aw_drop;
   wire                    wlen_valid;
   wire                    wlen_pop;
   wire [             3:0] wlen_m1;
+  wire                    wlen_drop;
   wire                    bq_valid;
   wire                    bq_pop;
   wire [BRESP_FIFO_W-1:0] bq_info;
 
   wf_fifo #(
-      .WIDTH(4),
+      .WIDTH(5),
       .DEPTH(AXI_WR_OUTSTANDING)
   ) u_wlen_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .clr     (cmd_clear),
-      .wr_valid(aw_fire),
-      .wr_ready(wlen_wr_ready),
-      .wr_data (aw_len_m1),
+      .wr_valid(wlen_push),
+      .wr_ready(wlen_ready),
+      .wr_data (aw_drop ? {1'b1, pend_len_m1} : {1'b0, aw_len_m1}),
       .rd_valid(wlen_valid),
       .rd_ready(wlen_pop),
-      .rd_data (wlen_m1),
+      .rd_data ({wlen_drop, wlen_m1}),
       .level   (wlen_level)
   );
 
@@ -290,10 +319,11 @@ module wf_dma_wr (
       .level   (bq_level)
   );
 
-  // Send write beats of addressed bursts
+  // Send write beats of addressed bursts and discard the words of dropped ones
   reg  [3:0] w_beat;
-  wire       w_load = wlen_valid && wbuf_valid && (!wvalid || wready);
+  wire       w_load = wlen_valid && wbuf_valid && (wlen_drop || !wvalid || wready);
   wire       w_load_last = (w_beat == wlen_m1);
+  wire       w_send = w_load && !wlen_drop;
 
   assign wbuf_pop = w_load;
   assign wlen_pop = w_load && w_load_last;
@@ -309,16 +339,16 @@ module wf_dma_wr (
       w_beat <= 4'd0;
     end else begin
       if (wvalid && wready) wvalid <= 1'b0;
-      if (w_load) begin
+      if (w_send) begin
         wvalid <= 1'b1;
         wlast  <= w_load_last;
-        w_beat <= w_load_last ? 4'd0 : w_beat + 4'd1;
       end
+      if (w_load) w_beat <= w_load_last ? 4'd0 : w_beat + 4'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (w_load) wdata <= wbuf_data;
+    if (w_send) wdata <= wbuf_data;
   end
 
   // Count buffered words, reservations and outstanding bursts
@@ -333,7 +363,7 @@ module wf_dma_wr (
       wr_outst    <= {OUTST_W{1'b0}};
     end else begin
       wr_avail <= wr_avail + {{(WBUF_LVL_W - 1) {1'b0}}, seq_push} -
-                  (aw_raise ? {2'b00, pend_len} : {WBUF_LVL_W{1'b0}});
+                  (pend_pop ? {2'b00, pend_len} : {WBUF_LVL_W{1'b0}});
       wr_reserved <= wr_reserved + {{(WBUF_LVL_W - 1) {1'b0}}, seq_reserve} -
                      {{(WBUF_LVL_W - 1) {1'b0}}, wbuf_pop};
       wr_outst <= wr_outst + (aw_raise ? OUTST_ONE : {OUTST_W{1'b0}}) -
@@ -342,21 +372,29 @@ module wf_dma_wr (
   end
 
   // Collect responses and report each command once
-  reg  b_ready_q;
-  reg  b_err_acc;
+  // A tile store reports its first error response at once, because its later
+  // bursts can be dropped. Its last response then only counts the store. Status
+  // records are single bursts and can sit between the bursts of a store.
+  reg b_ready_q;
+  reg b_err_sent;
   wire b_fire = bvalid && b_ready_q;
   wire b_err = (bresp != AXI_RESP_OKAY);
   wire bq_last = bq_info[WCMD_TAG_W+1];
   wire bq_tile = bq_info[0];
+  wire [WCMD_TAG_W-1:0] bq_tag = bq_info[WCMD_TAG_W:1];
+  wire bq_report = !bq_tile || (!b_err_sent && (bq_last || b_err));
 
-  assign bready   = b_ready_q;
-  assign bq_pop   = b_fire && bq_valid;
+  assign bready = b_ready_q;
+  assign bq_pop = b_fire && bq_valid;
   assign wr_quiet = !pend_valid && !awvalid && (wr_outst == {OUTST_W{1'b0}});
+
+  assign dma_wr_resp_err = bq_pop && b_err;
+  assign dma_wr_resp_tag = bq_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_ready_q          <= 1'b0;
-      b_err_acc          <= 1'b0;
+      b_err_sent         <= 1'b0;
       dma_wr_done        <= 1'b0;
       dma_wr_done_err    <= 1'b0;
       dma_wr_done_tag    <= {WCMD_TAG_W{1'b0}};
@@ -364,22 +402,24 @@ module wf_dma_wr (
       dma_stores_done    <= 8'd0;
     end else if (cmd_clear) begin
       b_ready_q       <= 1'b1;
-      b_err_acc       <= 1'b0;
+      b_err_sent      <= 1'b0;
       dma_wr_done     <= 1'b0;
       dma_stores_done <= 8'd0;
     end else begin
       b_ready_q   <= 1'b1;
       dma_wr_done <= 1'b0;
       if (bq_pop) begin
-        if (bq_last) begin
-          b_err_acc          <= 1'b0;
+        if (bq_tile && bq_last) begin
+          b_err_sent      <= 1'b0;
+          dma_stores_done <= dma_stores_done + 8'd1;
+        end else if (bq_tile && b_err) begin
+          b_err_sent <= 1'b1;
+        end
+        if (bq_report) begin
           dma_wr_done        <= 1'b1;
-          dma_wr_done_err    <= b_err_acc || b_err;
-          dma_wr_done_tag    <= bq_info[WCMD_TAG_W:1];
+          dma_wr_done_err    <= b_err;
+          dma_wr_done_tag    <= bq_tag;
           dma_wr_done_status <= !bq_tile;
-          if (bq_tile) dma_stores_done <= dma_stores_done + 8'd1;
-        end else begin
-          b_err_acc <= b_err_acc || b_err;
         end
       end else if (seq_empty_done) begin
         dma_wr_done        <= 1'b1;
@@ -388,6 +428,26 @@ module wf_dma_wr (
         dma_wr_done_status <= 1'b0;
         dma_stores_done    <= dma_stores_done + 8'd1;
       end
+    end
+  end
+
+  // Keep the earliest error tag of both engines
+  wire [WCMD_TAG_W-1:0] stop_rd_gap = dma_rd_resp_tag - wr_stop_tag;
+  wire stop_rd_first = dma_rd_resp_err && (!wr_stop_valid || stop_rd_gap[WCMD_TAG_W-1]);
+  wire [WCMD_TAG_W-1:0] stop_pair_tag = stop_rd_first ? dma_rd_resp_tag : wr_stop_tag;
+  wire [WCMD_TAG_W-1:0] stop_wr_gap = dma_wr_resp_tag - stop_pair_tag;
+  wire stop_wr_first = dma_wr_resp_err &&
+      (!(wr_stop_valid || dma_rd_resp_err) || stop_wr_gap[WCMD_TAG_W-1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_stop_valid <= 1'b0;
+      wr_stop_tag   <= {WCMD_TAG_W{1'b0}};
+    end else if (cmd_clear) begin
+      wr_stop_valid <= 1'b0;
+    end else begin
+      wr_stop_valid <= wr_stop_valid || dma_rd_resp_err || dma_wr_resp_err;
+      wr_stop_tag   <= stop_wr_first ? dma_wr_resp_tag : stop_pair_tag;
     end
   end
 

@@ -5,6 +5,8 @@ module wf_dma_wr_seq (
     rst_n,
     cmd_flush,
     cmd_clear,
+    dma_stop_valid,
+    dma_stop_tag,
     wq_valid,
     wq_cmd,
     wq_pop,
@@ -45,6 +47,8 @@ module wf_dma_wr_seq (
   input wire rst_n;
   input wire cmd_flush;
   input wire cmd_clear;
+  input wire dma_stop_valid;
+  input wire [WCMD_TAG_W-1:0] dma_stop_tag;
   input wire wq_valid;
   // Stores leave the kind and data fields unused, status records the layout fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -134,6 +138,11 @@ module wf_dma_wr_seq (
   wire req_free = !req_valid || req_fire;
   wire sq_reads_done = !req_valid && (sq_inflight == {INFL_W{1'b0}});
 
+  // A store of the failing layer or a later one is abandoned at its next burst
+  // boundary, because its rows may never complete
+  wire [WCMD_TAG_W-1:0] sq_stop_gap = sq_tag - dma_stop_tag;
+  wire sq_stop = dma_stop_valid && !sq_stop_gap[WCMD_TAG_W-1];
+
   // Word position flags
   wire w_last = (sq_w == sq_wpp_m1);
   wire x_last = (sq_x == sq_pix_m1);
@@ -162,7 +171,7 @@ module wf_dma_wr_seq (
   // store's reads drain and the record is not starved.
   wire st_wait = st_valid && (sq_beat == 4'd0);
   wire gen = (sq_state == SQ_RUN) && !cmd_flush && wbuf_room && seq_burst_ready && req_free &&
-             !st_busy && !st_wait && ((sq_beat != 4'd0) || sq_row_ok);
+             !st_busy && !st_wait && ((sq_beat != 4'd0) || (sq_row_ok && !sq_stop));
 
   assign wq_pop = (sq_state == SQ_IDLE) && wq_valid && !cmd_flush;
   assign st_pop = st_take;
@@ -181,7 +190,9 @@ module wf_dma_wr_seq (
   assign dma_act_rd_bank = req_bank;
   assign dma_act_rd_addr = req_addr;
 
-  assign seq_idle = sq_reads_done && !st_busy;
+  // A record cut off by a flush stays busy until the clear, so it does not hold
+  // idle. A flush can meet a record of a stopped layer waiting for room.
+  assign seq_idle = sq_reads_done && (!st_busy || cmd_flush);
 
   // Sample the completed rows and fill of the store's slot
   // Both only grow until this store releases the slot, so a value one cycle
@@ -303,7 +314,10 @@ module wf_dma_wr_seq (
         end
 
         // Wait for the slot token, and for an empty tile also for the fill
-        SQ_WAIT: if (!cmd_flush && sq_tok_ok) sq_state <= sq_empty ? SQ_QUIET : SQ_RUN;
+        SQ_WAIT: begin
+          if (sq_stop) sq_state <= SQ_IDLE;
+          else if (!cmd_flush && sq_tok_ok) sq_state <= sq_empty ? SQ_QUIET : SQ_RUN;
+        end
 
         // Step through the words in SoC order
         SQ_RUN: begin
@@ -331,12 +345,16 @@ module wf_dma_wr_seq (
               end
             end
             if (cmd_last) sq_state <= SQ_DRAIN;
+          end else if (sq_stop && (sq_beat == 4'd0)) begin
+            sq_state <= SQ_DRAIN;
           end
         end
 
         // Release the slot once it is full and its last word is back
         SQ_DRAIN: begin
-          if (sq_reads_done && sq_full) begin
+          if (sq_reads_done && sq_stop) begin
+            sq_state <= SQ_IDLE;
+          end else if (sq_reads_done && sq_full) begin
             dma_act_release[sq_slot] <= 1'b1;
             sq_state                 <= SQ_IDLE;
           end
@@ -344,7 +362,9 @@ module wf_dma_wr_seq (
 
         // Finish an empty tile behind every earlier response
         SQ_QUIET: begin
-          if (wr_quiet) begin
+          if (sq_stop) begin
+            sq_state <= SQ_IDLE;
+          end else if (wr_quiet) begin
             dma_act_release[sq_slot] <= 1'b1;
             seq_empty_done           <= 1'b1;
             seq_empty_tag            <= sq_tag;

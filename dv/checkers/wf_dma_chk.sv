@@ -2,7 +2,8 @@
 
 module wf_dma_chk #(
     parameter int RCMD_BITS = 1,
-    parameter int WCMD_BITS = 1
+    parameter int WCMD_BITS = 1,
+    parameter int TAG_BITS  = 4
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -69,7 +70,23 @@ module wf_dma_chk #(
     input logic [          9:0] act_rd_addr,
     input logic                 out_held,
     input logic                 arvalid,
-    input logic                 awvalid
+    input logic                 arready,
+    input logic                 awvalid,
+    input logic                 awready,
+    input logic                 rvalid,
+    input logic                 rready,
+    input logic                 rlast,
+    input logic [          1:0] rresp,
+    input logic                 bvalid,
+    input logic                 bready,
+    input logic [          1:0] bresp,
+    input logic                 ar_raise,
+    input logic [ TAG_BITS-1:0] ar_tag,
+    input logic [ TAG_BITS-1:0] aw_tag,
+    input logic                 rd_stop_valid,
+    input logic [ TAG_BITS-1:0] rd_stop_tag,
+    input logic                 wr_stop_valid,
+    input logic [ TAG_BITS-1:0] wr_stop_tag
 );
 
   localparam int BUF_WORDS = 64;
@@ -229,6 +246,99 @@ module wf_dma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(awvalid) |-> !$past(cmd_flush))
   else $error("wf_dma_chk: new write address during a flush");
 
+  // Follow the tag of every burst on the bus and keep the earliest error tag
+  logic [TAG_BITS-1:0] chk_rd_tags    [$];
+  logic [TAG_BITS-1:0] chk_wr_tags    [$];
+  logic                chk_stop_valid;
+  logic [TAG_BITS-1:0] chk_stop_tag;
+
+  function automatic bit tag_before(logic [TAG_BITS-1:0] a, logic [TAG_BITS-1:0] b);
+    logic [TAG_BITS-1:0] gap = a - b;
+    return gap[TAG_BITS-1];
+  endfunction
+
+  function automatic bit tag_stopped(logic [TAG_BITS-1:0] tag);
+    return chk_stop_valid && !tag_before(tag, chk_stop_tag);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || cmd_clear) begin
+      chk_rd_tags.delete();
+      chk_wr_tags.delete();
+      chk_stop_valid <= 1'b0;
+      chk_stop_tag   <= '0;
+    end else begin
+      automatic logic                valid = chk_stop_valid;
+      automatic logic [TAG_BITS-1:0] tag = chk_stop_tag;
+      if (rvalid && rready && rresp != 2'b00 && chk_rd_tags.size() != 0)
+        if (!valid || tag_before(chk_rd_tags[0], tag)) begin
+          valid = 1'b1;
+          tag   = chk_rd_tags[0];
+        end
+      if (bvalid && bready && bresp != 2'b00 && chk_wr_tags.size() != 0)
+        if (!valid || tag_before(chk_wr_tags[0], tag)) begin
+          valid = 1'b1;
+          tag   = chk_wr_tags[0];
+        end
+      chk_stop_valid <= valid;
+      chk_stop_tag   <= tag;
+      if (rvalid && rready && rlast && chk_rd_tags.size() != 0) void'(chk_rd_tags.pop_front());
+      if (bvalid && bready && chk_wr_tags.size() != 0) void'(chk_wr_tags.pop_front());
+      if (ar_raise) chk_rd_tags.push_back(ar_tag);
+      if (awvalid && awready) chk_wr_tags.push_back(aw_tag);
+    end
+  end
+
+  // No address of the failing layer or a later one is raised after an error response
+  logic chk_ar_seen;
+  logic chk_aw_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_ar_seen <= 1'b0;
+      chk_aw_seen <= 1'b0;
+    end else begin
+      chk_ar_seen <= arvalid;
+      chk_aw_seen <= awvalid;
+    end
+  end
+
+  wire ar_new = arvalid && !chk_ar_seen;
+  wire aw_new = awvalid && !chk_aw_seen;
+  wire ar_stopped = tag_stopped(ar_tag);
+  wire aw_stopped = tag_stopped(aw_tag);
+
+  a_stop_no_ar :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) ar_new |-> !ar_stopped)
+  else
+    $error(
+        "wf_dma_chk: read burst of tag %0d raised after an error of tag %0d", ar_tag, chk_stop_tag
+    );
+
+  a_stop_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) aw_new |-> !aw_stopped)
+  else
+    $error(
+        "wf_dma_chk: write burst of tag %0d raised after an error of tag %0d", aw_tag, chk_stop_tag
+    );
+
+  // Both engines hold the same stop state as the bus
+  a_stop_state :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+                   rd_stop_valid == chk_stop_valid && wr_stop_valid == chk_stop_valid &&
+                       (!chk_stop_valid || (rd_stop_tag == chk_stop_tag &&
+                                            wr_stop_tag == chk_stop_tag)))
+  else
+    $error(
+        "wf_dma_chk: stop state %0d/%0d and %0d/%0d, bus %0d/%0d",
+        rd_stop_valid,
+        rd_stop_tag,
+        wr_stop_valid,
+        wr_stop_tag,
+        chk_stop_valid,
+        chk_stop_tag
+    );
+
   // Clear only while idle
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_clear |-> dma_idle)
@@ -244,7 +354,8 @@ endmodule
 
 bind wf_dma wf_dma_chk #(
     .RCMD_BITS(RCMD_W),
-    .WCMD_BITS(WCMD_W)
+    .WCMD_BITS(WCMD_W),
+    .TAG_BITS (NPU_TAG_W)
 ) u_dma_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -271,7 +382,7 @@ bind wf_dma wf_dma_chk #(
     .rtag_valid     (u_rd.rtag_valid),
     .route_cmd_pop  (u_rd.route_cmd_pop),
     .route_cmd_valid(u_rd.route_cmd_valid),
-    .wlen_push      (u_wr.aw_fire),
+    .wlen_push      (u_wr.wlen_push),
     .wlen_pop       (u_wr.wlen_pop),
     .wlen_valid     (u_wr.wlen_valid),
     .wlen_level     (u_wr.wlen_level),
@@ -311,5 +422,21 @@ bind wf_dma wf_dma_chk #(
     .act_rd_addr    (dma_act_rd_addr),
     .out_held       (u_rd.u_route.out_valid),
     .arvalid        (arvalid),
-    .awvalid        (awvalid)
+    .arready        (arready),
+    .awvalid        (awvalid),
+    .awready        (awready),
+    .rvalid         (rvalid),
+    .rready         (rready),
+    .rlast          (rlast),
+    .rresp          (rresp),
+    .bvalid         (bvalid),
+    .bready         (bready),
+    .bresp          (bresp),
+    .ar_raise       (u_rd.ag_raise),
+    .ar_tag         (u_rd.ag_tag),
+    .aw_tag         (u_wr.aw_info[WCMD_TAG_W:1]),
+    .rd_stop_valid  (u_rd.rd_stop_valid),
+    .rd_stop_tag    (u_rd.rd_stop_tag),
+    .wr_stop_valid  (u_wr.wr_stop_valid),
+    .wr_stop_tag    (u_wr.wr_stop_tag)
 );

@@ -27,7 +27,15 @@ module wf_dma_wr_chk (
     input logic       wq_valid,
     input logic       pend_valid,
     input logic       wbuf_valid,
-    input logic [2:0] seq_state
+    input logic [2:0] seq_state,
+    input logic       aw_raise,
+    input logic       aw_drop,
+    input logic [4:0] pend_len,
+    input logic       wbuf_pop,
+    input logic       w_send,
+    input logic [6:0] wbuf_level,
+    input logic [6:0] wr_avail,
+    input logic       wr_stop_valid
 );
 
   localparam int OUTSTANDING = 8;
@@ -50,6 +58,7 @@ module wf_dma_wr_chk (
   int         chk_dones;
   logic [7:0] chk_tiles_done;
   logic       chk_flushed;
+  logic       chk_stopped;
 
   wire chk_tile_answered = b_fire && chk_unanswered.size() != 0 && chk_unanswered[0].last &&
                            chk_unanswered[0].tile;
@@ -63,6 +72,7 @@ module wf_dma_wr_chk (
       chk_dones      <= 0;
       chk_tiles_done <= 8'd0;
       chk_flushed    <= 1'b0;
+      chk_stopped    <= 1'b0;
     end else begin
       if (w_fire) begin
         chk_beat <= wlast ? 0 : chk_beat + 1;
@@ -77,6 +87,7 @@ module wf_dma_wr_chk (
       chk_cmds  <= chk_cmds + int'(cmd_wr_valid && dma_wr_ready) + int'(cmd_st_valid && dma_st_ready);
       chk_dones <= chk_dones + int'(dma_wr_done);
       if (cmd_flush) chk_flushed <= 1'b1;
+      if (wr_stop_valid) chk_stopped <= 1'b1;
     end
   end
 
@@ -109,8 +120,9 @@ module wf_dma_wr_chk (
                    chk_dones <= chk_cmds)
   else $error("%0d write completions for %0d commands", chk_dones, chk_cmds);
 
+  // Dropped commands report nothing, so the count is exact only before a stop
   a_wr_done_all :
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear || chk_stopped)
                    chk_quiet |-> chk_dones + int'(dma_wr_done) == chk_cmds)
   else $error("write engine quiet with %0d of %0d commands complete", chk_dones, chk_cmds);
 
@@ -118,6 +130,74 @@ module wf_dma_wr_chk (
   a_wr_store_count :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) !chk_store_gap[7])
   else $error("store count %0d ahead of %0d completed tile stores", dma_stores_done, chk_tiles_done);
+
+  // Follow every buffered word to the burst that takes it, addressed or dropped
+  typedef struct packed {
+    logic [4:0] len;
+    logic       drop;
+  } chk_claim_t;
+
+  chk_claim_t chk_claims     [$];
+  int         chk_claim_word;
+  int         chk_claimed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || cmd_clear) begin
+      chk_claims.delete();
+      chk_claim_word <= 0;
+      chk_claimed    <= 0;
+    end else begin
+      automatic int word = chk_claim_word;
+      if (wbuf_pop && chk_claims.size() != 0) begin
+        word++;
+        if (word == int'(chk_claims[0].len)) begin
+          void'(chk_claims.pop_front());
+          word = 0;
+        end
+      end
+      chk_claim_word <= word;
+      if (aw_raise || aw_drop) chk_claims.push_back('{len: pend_len, drop: aw_drop});
+      chk_claimed <= chk_claimed + ((aw_raise || aw_drop) ? int'(pend_len) : 0) - int'(wbuf_pop);
+    end
+  end
+
+  // A burst is either addressed or dropped, never both
+  a_wr_claim_once :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear) !(aw_raise && aw_drop))
+  else $error("write burst both raised and dropped");
+
+  // Words leave the buffer only for a claimed burst, and a dropped burst's words never reach W
+  a_wr_word_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+                   wbuf_pop |-> chk_claims.size() != 0 && (w_send == !chk_claims[0].drop))
+  else
+    $error(
+        "write buffer word %0d popped outside its burst or sent from a dropped burst",
+        chk_claim_word
+    );
+
+  // Buffered words are the unclaimed ones plus the rest of every claimed burst
+  a_wr_buffer_words :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+                   int'(wbuf_level) == int'(wr_avail) + chk_claimed)
+  else
+    $error(
+        "write buffer holds %0d words, %0d unclaimed and %0d claimed",
+        wbuf_level,
+        wr_avail,
+        chk_claimed
+    );
+
+  // Dropped bursts are never outstanding
+  a_wr_drop_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+                   int'(wr_outst) == chk_unanswered.size() + int'(awvalid))
+  else
+    $error(
+        "%0d write bursts counted outstanding, %0d addressed",
+        wr_outst,
+        chk_unanswered.size() + int'(awvalid)
+    );
 
 endmodule
 

@@ -29,6 +29,8 @@ module wf_dma_rd_formal (
     input wire        ar_ready,
     input wire        r_try,
     input wire [ 1:0] r_resp,
+    input wire        wr_err_try,
+    input wire [ 3:0] wr_err_tag,
     input wire        track_en
 );
 
@@ -42,12 +44,12 @@ module wf_dma_rd_formal (
   always @(posedge clk) formal_init <= 1'b0;
   wire rst_n = !formal_init;
 
-  // Build small read commands. The address carries the kind in bits 31:30 and
-  // the fence in bits 29:22, so every burst names its command.
+  // Build small read commands. The address carries the kind in bits 31:30, the
+  // fence in bits 29:22 and the tag in bits 21:18, so every burst names its command.
   wire [RCMD_W-1:0] cmd;
   assign cmd[RCMD_KIND_LSB+:RCMD_KIND_W]     = cmd_kind;
   assign cmd[RCMD_TAG_LSB+:RCMD_TAG_W]       = cmd_tag;
-  assign cmd[RCMD_ADDR_LSB+:RCMD_ADDR_W]     = {cmd_kind, cmd_fence, 6'd0, cmd_addr[15:3], 3'd0};
+  assign cmd[RCMD_ADDR_LSB+:RCMD_ADDR_W]     = {cmd_kind, cmd_fence, cmd_tag, 2'd0, cmd_addr[15:3], 3'd0};
   assign cmd[RCMD_SLOT_LSB+:RCMD_SLOT_W]     = cmd_slot;
   assign cmd[RCMD_TICKET_LSB+:RCMD_TICKET_W] = cmd_ticket;
   assign cmd[RCMD_WORDS_LSB+:RCMD_WORDS_W]   = {10'd0, cmd_words};
@@ -121,6 +123,7 @@ module wf_dma_rd_formal (
   wire rready;
   reg [3:0] slave_len[0:QUEUE-1];
   reg [1:0] slave_kind[0:QUEUE-1];
+  reg [3:0] slave_tag[0:QUEUE-1];
   reg [3:0] slave_wr;
   reg [3:0] slave_rd;
   reg [4:0] slave_count;
@@ -143,6 +146,7 @@ module wf_dma_rd_formal (
       if (ar_fire) begin
         slave_len[slave_wr]  <= arlen[3:0];
         slave_kind[slave_wr] <= araddr[31:30];
+        slave_tag[slave_wr]  <= araddr[21:18];
         slave_wr             <= slave_wr + 4'd1;
       end
       if (r_fire) begin
@@ -153,6 +157,10 @@ module wf_dma_rd_formal (
       slave_count <= slave_count + ar_fire - (r_fire && rlast);
     end
   end
+
+  // Error responses of this cycle: read beats of the bus and free write errors
+  wire rd_err = r_fire && (r_resp != 2'b00);
+  wire [3:0] rd_err_tag = slave_tag[slave_rd];
 
   wire [63:0] dma_act_wr_data;
   wire [63:0] dma_wgt_wr_data;
@@ -171,6 +179,10 @@ module wf_dma_rd_formal (
       .dma_desc_data        (dma_desc_data),
       .dma_rd_err           (),
       .dma_rd_err_tag       (),
+      .dma_rd_resp_err      (),
+      .dma_rd_resp_tag      (),
+      .dma_wr_resp_err      (wr_err_try),
+      .dma_wr_resp_tag      (wr_err_tag),
       .cmd_flush            (1'b0),
       .cmd_clear            (1'b0),
       .dma_stores_done      (stores_done),
@@ -226,6 +238,10 @@ module wf_dma_rd_formal (
       .desc_valid     (dma_desc_valid),
       .desc_data      (dma_desc_data),
       .outstanding    (u_dut.ag_outst),
+      .rd_err         (rd_err),
+      .rd_err_tag     (rd_err_tag),
+      .wr_err         (wr_err_try),
+      .wr_err_tag     (wr_err_tag),
       .track_en       (track_en)
   );
 

@@ -20,6 +20,10 @@ module wf_dma_rd_props (
     input wire         desc_valid,
     input wire [255:0] desc_data,
     input wire [  3:0] outstanding,
+    input wire         rd_err,
+    input wire [  3:0] rd_err_tag,
+    input wire         wr_err,
+    input wire [  3:0] wr_err_tag,
     input wire         track_en
 );
 
@@ -33,6 +37,29 @@ module wf_dma_rd_props (
   always @(posedge clk) begin
     if (!rst_n) props_bursts <= 5'd0;
     else props_bursts <= props_bursts + ar_fire - (r_fire && rlast);
+  end
+
+  // Earliest error tag so far, and whether an address was presented last cycle
+  reg        props_stop_valid;
+  reg  [3:0] props_stop_tag;
+  reg        props_ar_seen;
+  wire [3:0] rd_gap = rd_err_tag - props_stop_tag;
+  wire       rd_first = rd_err && (!props_stop_valid || rd_gap[3]);
+  wire [3:0] pair_tag = rd_first ? rd_err_tag : props_stop_tag;
+  wire [3:0] wr_gap = wr_err_tag - pair_tag;
+  wire       wr_first = wr_err && (!(props_stop_valid || rd_err) || wr_gap[3]);
+  wire [3:0] ar_gap = araddr[21:18] - props_stop_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      props_stop_valid <= 1'b0;
+      props_stop_tag   <= 4'd0;
+      props_ar_seen    <= 1'b0;
+    end else begin
+      props_stop_valid <= props_stop_valid || rd_err || wr_err;
+      props_stop_tag   <= wr_first ? wr_err_tag : pair_tag;
+      props_ar_seen    <= arvalid;
+    end
   end
 
   // Follow one beat from the bus to its destination
@@ -79,6 +106,9 @@ module wf_dma_rd_props (
 
       // A beat is always taken into the buffer
       if (r_fire) assert (rbuf_room);
+
+      // No address of the failing layer or a later one is raised after an error response
+      if (arvalid && !props_ar_seen && props_stop_valid) assert (ar_gap[3]);
 
       // A load address waits for the stores of its fence
       if (ar_fire && araddr[31:30] != KIND_DESC && araddr[31:30] != KIND_WGT)

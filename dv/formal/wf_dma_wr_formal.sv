@@ -22,7 +22,9 @@ module wf_dma_wr_formal (
     input wire        aw_ready,
     input wire        w_ready,
     input wire        b_try,
-    input wire [ 1:0] b_resp
+    input wire [ 1:0] b_resp,
+    input wire        rd_err_try,
+    input wire [ 3:0] rd_err_tag
 );
 
   `include "wf_params.vh"
@@ -36,13 +38,14 @@ module wf_dma_wr_formal (
   wire rst_n = !formal_init;
 
   // Number tile stores in command order. The address carries the number in
-  // bits 31:24 and the kind in bit 23, so every burst names its command.
+  // bits 31:24, the kind in bit 23 and the tag in bits 22:19, so every burst
+  // names its command.
   reg  [7:0] tiles_sent;
   wire [7:0] tile_next;
   wire [WCMD_W-1:0] cmd;
   assign cmd[WCMD_KIND_LSB+:WCMD_KIND_W]     = cmd_status ? WCMD_STATUS : WCMD_TILE;
   assign cmd[WCMD_TAG_LSB+:WCMD_TAG_W]       = cmd_tag;
-  assign cmd[WCMD_ADDR_LSB+:WCMD_ADDR_W]     = {tile_next, cmd_status, 11'd0, cmd_addr[11:3], 3'd0};
+  assign cmd[WCMD_ADDR_LSB+:WCMD_ADDR_W]     = {tile_next, cmd_status, cmd_tag, 7'd0, cmd_addr[11:3], 3'd0};
   assign cmd[WCMD_SLOT_LSB+:WCMD_SLOT_W]     = cmd_slot;
   assign cmd[WCMD_TICKET_LSB+:WCMD_TICKET_W] = cmd_ticket;
   assign cmd[WCMD_ROWS_LSB+:WCMD_ROWS_W]     = {8'd0, cmd_rows};
@@ -78,13 +81,29 @@ module wf_dma_wr_formal (
     end
   end
 
-  // Scratchpad read port: data returns in order after a free delay
-  reg  [3:0] spad_inflight;
-  wire       dma_act_rd_valid;
-  wire       spad_data_valid = spad_try && (spad_inflight != 4'd0);
+  // Scratchpad read port: data returns in order after a free delay, each word
+  // carrying its number
+  reg  [ 3:0] spad_inflight;
+  reg  [11:0] spad_words;
+  wire        dma_act_rd_valid;
+  wire        spad_data_valid = spad_try && (spad_inflight != 4'd0);
   always @(posedge clk) begin
-    if (!rst_n) spad_inflight <= 4'd0;
-    else spad_inflight <= spad_inflight + (dma_act_rd_valid && spad_ready) - spad_data_valid;
+    if (!rst_n) begin
+      spad_inflight <= 4'd0;
+      spad_words    <= 12'd0;
+    end else begin
+      spad_inflight <= spad_inflight + (dma_act_rd_valid && spad_ready) - spad_data_valid;
+      if (spad_data_valid) spad_words <= spad_words + 12'd1;
+    end
+  end
+
+  // Number of the first word of each burst as the engine raises or drops it
+  reg  [11:0] words_claimed;
+  reg  [11:0] aw_first;
+  always @(posedge clk) begin
+    if (!rst_n) words_claimed <= 12'd0;
+    else if (u_dut.pend_pop) words_claimed <= words_claimed + {7'd0, u_dut.pend_len};
+    if (u_dut.aw_raise) aw_first <= words_claimed;
   end
 
   // AXI write slave: one response per burst once its address and last beat are in
@@ -113,9 +132,10 @@ module wf_dma_wr_formal (
     end
   end
 
-  wire       dma_wr_done;
-  wire [7:0] dma_stores_done;
-  wire       dma_wr_idle;
+  wire        dma_wr_done;
+  wire [ 7:0] dma_stores_done;
+  wire        dma_wr_idle;
+  wire [63:0] wdata;
 
   /* verilator lint_off PINCONNECTEMPTY */
   wf_dma_wr u_dut (
@@ -131,6 +151,10 @@ module wf_dma_wr_formal (
       .dma_wr_done_status    (),
       .dma_wr_done_err       (),
       .dma_wr_done_tag       (),
+      .dma_wr_resp_err       (),
+      .dma_wr_resp_tag       (),
+      .dma_rd_resp_err       (rd_err_try),
+      .dma_rd_resp_tag       (rd_err_tag),
       .cmd_flush             (1'b0),
       .cmd_clear             (1'b0),
       .dma_stores_done       (dma_stores_done),
@@ -144,12 +168,12 @@ module wf_dma_wr_formal (
       .dma_act_rd_addr       (),
       .spad_dma_rd_ready     (spad_ready),
       .spad_dma_rd_data_valid(spad_data_valid),
-      .spad_dma_rd_data      (64'd0),
+      .spad_dma_rd_data      ({52'd0, spad_words}),
       .awaddr                (awaddr),
       .awlen                 (awlen),
       .awvalid               (awvalid),
       .awready               (aw_ready),
-      .wdata                 (),
+      .wdata                 (wdata),
       .wlast                 (wlast),
       .wvalid                (wvalid),
       .wready                (w_ready),
@@ -167,18 +191,23 @@ module wf_dma_wr_formal (
       .awlen         (awlen),
       .awvalid       (awvalid),
       .awready       (aw_ready),
+      .aw_first      (aw_first),
+      .wdata         (wdata[11:0]),
       .wlast         (wlast),
       .wvalid        (wvalid),
       .wready        (w_ready),
       .bvalid        (bvalid),
       .bready        (bready),
+      .bresp         (b_resp),
       .b_matched     (u_dut.bq_valid),
       .write_idle    (dma_wr_idle && !cmd_valid && !u_dut.wq_valid && !u_dut.seq_empty_done &&
                       !u_dut.pend_valid && !u_dut.wbuf_valid &&
                       (u_dut.u_seq.sq_state == 3'd0)),
       .done          (dma_wr_done),
       .stores_done   (dma_stores_done),
-      .outstanding   (u_dut.wr_outst)
+      .outstanding   (u_dut.wr_outst),
+      .rd_err        (rd_err_try),
+      .rd_err_tag    (rd_err_tag)
   );
 
 endmodule
