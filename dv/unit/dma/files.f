@@ -9,5 +9,7 @@ rtl/wf_dma_wr.v
 rtl/wf_dma.v
 dv/checkers/wf_axi_chk.sv
 dv/checkers/wf_dma_chk.sv
+dv/checkers/wf_dma_rd_chk.sv
+dv/checkers/wf_dma_wr_chk.sv
 dv/checkers/wf_fifo_chk.sv
 dv/checkers/wf_dma_wr_seq_chk.sv

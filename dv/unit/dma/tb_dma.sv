@@ -304,6 +304,7 @@ module tb_dma;
   longint r_first = 0;
   longint r_last = 0;
   longint ar_log_cycle [int unsigned];
+  longint rd_err_at = -1;
 
   assign rid = 4'd0;
   assign bid = 4'd0;
@@ -323,6 +324,7 @@ module tb_dma;
         if (rd_outst > max_rd_outst) max_rd_outst = rd_outst;
       end
       if (rvalid && rready) begin
+        if (rresp != 2'b00 && rd_err_at < 0) rd_err_at = cycle;
         r_beats++;
         if (r_first == 0) r_first = cycle;
         r_last = cycle;
@@ -369,6 +371,9 @@ module tb_dma;
   int      status_addressed = 0;
   bresp_t  b_q          [$];
   int      wr_outst = 0;
+  bit      aw_hold = 1'b0;
+  bit      b_hold = 1'b0;
+  longint  wr_err_at = -1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -431,16 +436,17 @@ module tb_dma;
         aw_q[i].got++;
         if (aw_q[i].got == aw_q[i].beats) b_q.push_back('{aw_q[i].err, cycle + LATENCY});
       end
-      awready <= !chance(axi_stall_pct);
+      awready <= !chance(axi_stall_pct) && !aw_hold;
       wready  <= !chance(axi_stall_pct);
       if (bvalid && bready) begin
+        if (bresp != 2'b00 && wr_err_at < 0) wr_err_at = cycle;
         void'(b_q.pop_front());
         void'(aw_q.pop_front());
         void'(aw_status.pop_front());
         wr_outst--;
       end
       if (!bvalid || bready) begin
-        if (b_q.size() > 0 && b_q[0].due <= cycle && !chance(axi_stall_pct)) begin
+        if (b_q.size() > 0 && b_q[0].due <= cycle && !b_hold && !chance(axi_stall_pct)) begin
           bvalid <= 1'b1;
           bresp  <= b_q[0].err ? 2'b10 : 2'b00;
         end else begin
@@ -449,6 +455,39 @@ module tb_dma;
       end
     end
   end
+
+  // Log every address as it is first presented
+  typedef struct {
+    int unsigned addr;
+    longint      cycle;
+  } raise_t;
+
+  raise_t ar_raised[$];
+  raise_t aw_raised[$];
+  bit     ar_seen = 1'b0;
+  bit     aw_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && !ar_seen) ar_raised.push_back('{araddr, cycle});
+    if (rst_n && awvalid && !aw_seen) aw_raised.push_back('{awaddr, cycle});
+    ar_seen <= arvalid;
+    aw_seen <= awvalid;
+  end
+
+  // Fail on an address in [lo, hi) first presented after the given cycle
+  task automatic check_none_after(raise_t log[$], longint after, int unsigned lo, int unsigned hi,
+                                  string what);
+    foreach (log[i])
+      if (log[i].cycle > after && log[i].addr >= lo && log[i].addr < hi)
+        fail($sformatf("%s address %h raised in cycle %0d, after the error in cycle %0d", what,
+                       log[i].addr, log[i].cycle, after));
+  endtask
+
+  function automatic int count_raised(raise_t log[$], int unsigned lo, int unsigned hi);
+    int count = 0;
+    foreach (log[i]) if (log[i].addr >= lo && log[i].addr < hi) count++;
+    return count;
+  endfunction
 
   // Scratchpad model
   logic       [63:0] act_mem       [         8] [ 768];
@@ -930,6 +969,52 @@ module tb_dma;
     while (!dma_idle) @(posedge clk);
   endtask
 
+  // Forget every expectation after a clear
+  task automatic forget_expected();
+    exp_spad.delete();
+    exp_soc.delete();
+    exp_done.delete();
+    exp_desc.delete();
+    exp_status.delete();
+    exp_st_done.delete();
+    for (int s = 0; s < 4; s++) begin
+      fill_words[s].delete();
+      fill_counts[s].delete();
+      row_words[s].delete();
+      row_lens[s].delete();
+    end
+    for (int s = 0; s < 2; s++) begin
+      wfill_words[s].delete();
+      wfill_counts[s].delete();
+    end
+    stores_done_model = 0;
+    status_addressed  = status_written;
+  endtask
+
+  // Flush, wait for idle and clear, as the command processor ends an error
+  task automatic flush_clear();
+    longint start;
+    @(negedge clk);
+    cmd_flush = 1'b1;
+    start = cycle;
+    while (!dma_idle) begin
+      if (cycle - start > 5000) fail("not idle after a flush");
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    if (ar_q.size() != 0 || aw_q.size() != 0 || b_q.size() != 0 || rvalid || bvalid)
+      fail("bursts left outstanding after the flush");
+    @(negedge clk);
+    cmd_clear = 1'b1;
+    @(negedge clk);
+    cmd_clear = 1'b0;
+    cmd_flush = 1'b0;
+    forget_expected();
+    rd_err_at = -1;
+    wr_err_at = -1;
+    wait_cycles(5);
+  endtask
+
   // Stand in for the post-processor filling a slot for a store
   task automatic own_slot(int slot, int ticket, bit full = 1'b1);
     @(negedge clk);
@@ -942,6 +1027,9 @@ module tb_dma;
 
   // Test sequence
   int     fence_tag;
+  int     fills_before;
+  int     stores_before;
+  int     records_before;
   longint t0;
   real    rate;
 
@@ -1136,28 +1224,6 @@ module tb_dma;
     if (max_wr_outst != 8) fail($sformatf("expected 8 writes outstanding, saw %0d", max_wr_outst));
     spad_rd_refuse_pct = 50;
 
-    // Error responses, one in the middle of a burst
-    $display("[%0d] error responses", cycle);
-    err_lo.push_back(32'h0006_0028);
-    err_hi.push_back(32'h0006_0030);
-    err_lo.push_back(32'h0007_0030);
-    err_hi.push_back(32'h0007_0038);
-    err_lo.push_back(32'h0007_1040);
-    err_hi.push_back(32'h0007_1048);
-    load_wgt(12, 32'h0006_0000, 1, 20);
-    wait_wgt_fill(1, 3);
-    wait_drained();
-    if (rd_err_seen[12] == 0) fail("read error not reported with its tag");
-    for (int i = 0; i < 16; i++)
-    if (i != 12 && rd_err_seen[i] != 0) fail("read error reported with a wrong tag");
-    consume_wgt(1);
-    store_status(13, 32'h0007_0020, '1);
-    preload_slot(2);
-    own_slot(2, 2);
-    store_tile(14, 32'h0007_1000, 2, 2, 2, 8, 2, 16, 2);
-    store_status(15, 32'h0007_2020, '0);
-    wait_drained();
-
     // Store fence
     $display("[%0d] store fence", cycle);
     preload_slot(1);
@@ -1194,24 +1260,7 @@ module tb_dma;
     @(negedge clk);
     cmd_clear = 1'b0;
     cmd_flush = 1'b0;
-    exp_spad.delete();
-    exp_soc.delete();
-    exp_done.delete();
-    exp_desc.delete();
-    exp_status.delete();
-    exp_st_done.delete();
-    for (int s = 0; s < 4; s++) begin
-      fill_words[s].delete();
-      fill_counts[s].delete();
-      row_words[s].delete();
-      row_lens[s].delete();
-    end
-    for (int s = 0; s < 2; s++) begin
-      wfill_words[s].delete();
-      wfill_counts[s].delete();
-    end
-    stores_done_model = 0;
-    status_addressed = status_written;
+    forget_expected();
     wait_cycles(5);
     checking = 1'b1;
 
@@ -1227,6 +1276,118 @@ module tb_dma;
     wait_drained();
     load_wgt(13, 32'h001b_0000, 1, 64);
     wait_drained();
+    consume_wgt(1);
+
+    // Error responses, one in the middle of a burst. Every error stops its layer
+    // and later ones until the clear, so each part ends with a flush and clear.
+    $display("[%0d] error responses", cycle);
+    err_lo.push_back(32'h0006_0028);
+    err_hi.push_back(32'h0006_0030);
+    err_lo.push_back(32'h0007_0030);
+    err_hi.push_back(32'h0007_0038);
+    err_lo.push_back(32'h0007_1040);
+    err_hi.push_back(32'h0007_1048);
+    load_wgt(12, 32'h0006_0000, 1, 16);
+    wait_wgt_fill(1, wgt_fills[1] + 1);
+    wait_drained();
+    if (rd_err_seen[12] == 0) fail("read error not reported with its tag");
+    for (int i = 0; i < 16; i++)
+    if (i != 12 && rd_err_seen[i] != 0) fail("read error reported with a wrong tag");
+    consume_wgt(1);
+    flush_clear();
+    store_status(13, 32'h0007_0020, '1);
+    wait_drained();
+    flush_clear();
+
+    // A tile store reports its first error once, at that response
+    $display("[%0d] write error in the first burst of a store", cycle);
+    preload_slot(2);
+    own_slot(2, 0);
+    b_hold = 1'b1;
+    store_tile(14, 32'h0007_1000, 2, 0, 2, 8, 2, 16, 2);
+    while (b_q.size() < 2) @(negedge clk);
+    b_hold = 1'b0;
+    wait_drained();
+    flush_clear();
+
+    // A read error stops the queued bursts of its layer and the next layer's load
+    $display("[%0d] read error with bursts of its layer and the next queued", cycle);
+    err_lo.push_back(32'h0030_0018);
+    err_hi.push_back(32'h0030_0020);
+    load_wgt(5, 32'h0030_0000, 0, 2048);
+    load_wgt(6, 32'h0031_0000, 1, 64);
+    fills_before = wgt_fills[0] + wgt_fills[1];
+    while (rd_err_at < 0) @(posedge clk);
+    t0 = cycle;
+    while (!dma_idle || cycle - t0 < 500) @(posedge clk);
+    check_none_after(ar_raised, rd_err_at, 32'h0030_0000, 32'h0030_4000, "read of the failing layer");
+    check_none_after(ar_raised, rd_err_at, 32'h0031_0000, 32'h0031_0200, "read of the next layer");
+    if (wgt_fills[0] + wgt_fills[1] != fills_before) fail("stopped weight load filled its slot");
+    if (rd_err_seen[5] == 0) fail("read error not reported with its tag");
+    $display("[%0d]   idle with the failing load held after %0d of its 128 bursts", cycle,
+             count_raised(ar_raised, 32'h0030_0000, 32'h0030_4000));
+    flush_clear();
+    load_wgt(7, 32'h0032_0000, 0, 16);
+    wait_wgt_fill(0, wgt_fills[0] + 1);
+    wait_drained();
+    consume_wgt(0);
+
+    // A write error stops the queued stores of its layer and the next one, and the
+    // previous layer's status record behind them is still written
+    $display("[%0d] write error with stores queued ahead of an earlier record", cycle);
+    err_lo.push_back(32'h0040_0000);
+    err_hi.push_back(32'h0040_0008);
+    preload_slot(0);
+    preload_slot(3);
+    own_slot(0, 0);
+    own_slot(3, 0);
+    b_hold = 1'b1;
+    stores_before = stores_addressed;
+    records_before = status_written;
+    exp_soc.push_back('{32'h0040_0000, act_mem[0][0]});
+    exp_soc.push_back('{32'h0040_0010, act_mem[1][0]});
+    exp_done.push_back('{9, 1'b1, 1'b1});
+    push_wr(wcmd(WCMD_TILE, 9, 32'h0040_0000, 0, 0, 1, 8, 1, 16, 2, 1, 1, '0));
+    while (stores_addressed == stores_before) @(negedge clk);
+    aw_hold = 1'b1;
+    while (!awvalid) @(negedge clk);
+    push_wr(wcmd(WCMD_TILE, 10, 32'h0041_0000, 3, 0, 1, 8, 1, 16, 2, 1, 1, '0));
+    wait_cycles(300);
+    store_status(8, 32'h0042_0020, rand_record());
+    while (exp_status[0].taken < 0) @(negedge clk);
+    wait_cycles(50);
+    b_hold = 1'b0;
+    while (wr_err_at < 0) @(negedge clk);
+    wait_cycles(5);
+    aw_hold = 1'b0;
+    wait_drained();
+    wait_cycles(200);
+    check_none_after(aw_raised, wr_err_at, 32'h0040_0000, 32'h0040_0100, "store of the failing layer");
+    check_none_after(aw_raised, wr_err_at, 32'h0041_0000, 32'h0041_0100, "store of the next layer");
+    if (status_written != records_before + 1) fail("earlier status record not written");
+    flush_clear();
+
+    // A read error leaves a store of its layer waiting for rows that never complete,
+    // and the previous layer's status record behind it still completes
+    $display("[%0d] read error with a store waiting for rows", cycle);
+    err_lo.push_back(32'h0052_0000);
+    err_hi.push_back(32'h0052_0008);
+    preload_slot(2);
+    own_slot(2, 0, 1'b0);
+    push_wr(wcmd(WCMD_TILE, 11, 32'h0050_0000, 2, 0, 2, 8, 1, 16, 1, 1, 1, '0));
+    store_status(10, 32'h0051_0020, rand_record());
+    load_wgt(11, 32'h0052_0000, 0, 16);
+    while (rd_err_at < 0) @(posedge clk);
+    @(negedge clk);
+    out_rows[2] = 1;
+    wait_wgt_fill(0, wgt_fills[0] + 1);
+    wait_drained();
+    wait_cycles(300);
+    if (!dma_idle) fail("not idle with the failing store left");
+    check_none_after(aw_raised, rd_err_at, 32'h0050_0000, 32'h0050_0100, "store of the failing layer");
+    if (rd_err_seen[11] == 0) fail("read error not reported with its tag");
+    consume_wgt(0);
+    flush_clear();
 
     if (act_fills[1] == 0 || done_count == 0) fail("nothing completed");
     if (rows_landed == 0) fail("no landed rows checked");
