@@ -10,6 +10,7 @@ rtl/wf_cmd_tok.v
 rtl/wf_cmd_rows.v
 rtl/wf_dma.v
 rtl/wf_dma_rd.v
+rtl/wf_dma_stop.v
 rtl/wf_dma_rd_route.v
 rtl/wf_dma_wr.v
 rtl/wf_dma_wr_seq.v

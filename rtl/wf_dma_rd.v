@@ -210,8 +210,8 @@ module wf_dma_rd (
   wire [RCMD_TAG_W-1:0] rtag;
 
   // Earliest error tag of either engine since the last clear
-  reg rd_stop_valid;
-  reg [RCMD_TAG_W-1:0] rd_stop_tag;
+  wire rd_stop_valid;
+  wire [RCMD_TAG_W-1:0] rd_stop_tag;
 
   // Hold a command of the failing layer or a later one. The raise also checks
   // this cycle's error responses, so no such burst is raised after one.
@@ -468,24 +468,19 @@ module wf_dma_rd (
   end
 
   // Keep the earliest error tag of both engines
-  wire [RCMD_TAG_W-1:0] stop_rd_gap = dma_rd_resp_tag - rd_stop_tag;
-  wire stop_rd_first = dma_rd_resp_err && (!rd_stop_valid || stop_rd_gap[RCMD_TAG_W-1]);
-  wire [RCMD_TAG_W-1:0] stop_pair_tag = stop_rd_first ? dma_rd_resp_tag : rd_stop_tag;
-  wire [RCMD_TAG_W-1:0] stop_wr_gap = dma_wr_resp_tag - stop_pair_tag;
-  wire stop_wr_first = dma_wr_resp_err &&
-      (!(rd_stop_valid || dma_rd_resp_err) || stop_wr_gap[RCMD_TAG_W-1]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_stop_valid <= 1'b0;
-      rd_stop_tag   <= {RCMD_TAG_W{1'b0}};
-    end else if (cmd_clear) begin
-      rd_stop_valid <= 1'b0;
-    end else begin
-      rd_stop_valid <= rd_stop_valid || dma_rd_resp_err || dma_wr_resp_err;
-      rd_stop_tag   <= stop_wr_first ? dma_wr_resp_tag : stop_pair_tag;
-    end
-  end
+  wf_dma_stop #(
+      .TAG_W(RCMD_TAG_W)
+  ) u_stop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (cmd_clear),
+      .rd_err    (dma_rd_resp_err),
+      .rd_tag    (dma_rd_resp_tag),
+      .wr_err    (dma_wr_resp_err),
+      .wr_tag    (dma_wr_resp_tag),
+      .stop_valid(rd_stop_valid),
+      .stop_tag  (rd_stop_tag)
+  );
 
   // Buffer read data
   wf_sram_fifo #(

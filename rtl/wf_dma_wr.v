@@ -144,8 +144,8 @@ module wf_dma_wr (
   wire                   seq_idle;
   wire                   wr_quiet;
   reg  [ WBUF_LVL_W-1:0] wr_reserved;
-  reg                    wr_stop_valid;
-  reg  [ WCMD_TAG_W-1:0] wr_stop_tag;
+  wire                   wr_stop_valid;
+  wire [ WCMD_TAG_W-1:0] wr_stop_tag;
 
   wf_dma_wr_seq u_seq (
       .clk                   (clk),
@@ -432,24 +432,19 @@ module wf_dma_wr (
   end
 
   // Keep the earliest error tag of both engines
-  wire [WCMD_TAG_W-1:0] stop_rd_gap = dma_rd_resp_tag - wr_stop_tag;
-  wire stop_rd_first = dma_rd_resp_err && (!wr_stop_valid || stop_rd_gap[WCMD_TAG_W-1]);
-  wire [WCMD_TAG_W-1:0] stop_pair_tag = stop_rd_first ? dma_rd_resp_tag : wr_stop_tag;
-  wire [WCMD_TAG_W-1:0] stop_wr_gap = dma_wr_resp_tag - stop_pair_tag;
-  wire stop_wr_first = dma_wr_resp_err &&
-      (!(wr_stop_valid || dma_rd_resp_err) || stop_wr_gap[WCMD_TAG_W-1]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_stop_valid <= 1'b0;
-      wr_stop_tag   <= {WCMD_TAG_W{1'b0}};
-    end else if (cmd_clear) begin
-      wr_stop_valid <= 1'b0;
-    end else begin
-      wr_stop_valid <= wr_stop_valid || dma_rd_resp_err || dma_wr_resp_err;
-      wr_stop_tag   <= stop_wr_first ? dma_wr_resp_tag : stop_pair_tag;
-    end
-  end
+  wf_dma_stop #(
+      .TAG_W(WCMD_TAG_W)
+  ) u_stop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (cmd_clear),
+      .rd_err    (dma_rd_resp_err),
+      .rd_tag    (dma_rd_resp_tag),
+      .wr_err    (dma_wr_resp_err),
+      .wr_tag    (dma_wr_resp_tag),
+      .stop_valid(wr_stop_valid),
+      .stop_tag  (wr_stop_tag)
+  );
 
   assign dma_wr_idle = (wr_outst == {OUTST_W{1'b0}}) && !awvalid && !wvalid && !wlen_valid &&
                        seq_idle;

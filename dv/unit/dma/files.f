@@ -4,6 +4,7 @@ rtl/wf_sram_dp.v
 rtl/wf_sram_fifo.v
 rtl/wf_dma_rd_route.v
 rtl/wf_dma_rd.v
+rtl/wf_dma_stop.v
 rtl/wf_dma_wr_seq.v
 rtl/wf_dma_wr.v
 rtl/wf_dma.v
