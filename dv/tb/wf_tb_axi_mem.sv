@@ -58,6 +58,7 @@ module wf_tb_axi_mem (
     logic [7:0]  len;
     logic [3:0]  id;
     longint      due;
+    bit          fail;
   } burst_t;
 
   typedef struct {
@@ -80,6 +81,9 @@ module wf_tb_axi_mem (
   logic [31:0] rng = 32'h1234_5678;
   range_t rd_err[$];
   range_t wr_err[$];
+  logic [31:0] rd_err_burst[$];
+  logic [31:0] wr_err_burst[$];
+  int write_delay = 0;
   int error_count = 0;
   string first_error = "";
   longint first_cycle = 0;
@@ -171,9 +175,37 @@ module wf_tb_axi_mem (
     wr_err.push_back('{lo, hi});
   endfunction
 
+  // Fail every beat of the next burst that starts at an address
+  function automatic void add_rd_err_burst(input logic [31:0] addr);
+    rd_err_burst.push_back(addr);
+  endfunction
+
+  function automatic void add_wr_err_burst(input logic [31:0] addr);
+    wr_err_burst.push_back(addr);
+  endfunction
+
+  // Take a burst address off a list, giving whether it was there
+  function automatic bit take(ref logic [31:0] addrs[$], input logic [31:0] addr);
+    foreach (addrs[i]) begin
+      if (addrs[i] == addr) begin
+        addrs.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Give each write response a fixed number of cycles after the burst's last beat, or with 0
+  // the read latency after its address
+  function automatic void set_write_delay(input int cycles);
+    write_delay = cycles;
+  endfunction
+
   function automatic void clear_err();
     rd_err.delete();
     wr_err.delete();
+    rd_err_burst.delete();
+    wr_err_burst.delete();
   endfunction
 
   // Load a $readmemh-style image of 64-bit words
@@ -322,7 +354,7 @@ module wf_tb_axi_mem (
       if (arvalid && arready) begin
         check_request("AR", arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot);
         check_read_order(araddr, arlen);
-        ar_q.push_back('{araddr, arlen, arid, cycle + latency});
+        ar_q.push_back('{araddr, arlen, arid, cycle + latency, take(rd_err_burst, araddr)});
         read_beats_open += arlen + 1;
         if (ar_q.size() > MaxReadBursts)
           report($sformatf("%0d read bursts outstanding", ar_q.size()));
@@ -348,7 +380,7 @@ module wf_tb_axi_mem (
           rvalid <= 1;
           rid <= ar_q[0].id;
           rdata <= peek(beat_addr[31:3]);
-          rresp <= hits(rd_err, beat_addr) ? RespSlverr : RespOkay;
+          rresp <= (ar_q[0].fail || hits(rd_err, beat_addr)) ? RespSlverr : RespOkay;
           rlast <= (read_beat == int'(ar_q[0].len));
         end else begin
           rvalid <= 0;
@@ -358,7 +390,7 @@ module wf_tb_axi_mem (
       // Accept write address and data
       if (awvalid && awready) begin
         check_request("AW", awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot);
-        aw_q.push_back('{awaddr, awlen, awid, cycle + latency});
+        aw_q.push_back('{awaddr, awlen, awid, cycle + latency, take(wr_err_burst, awaddr)});
         writes_open++;
         if (writes_open > MaxWriteBursts)
           report($sformatf("%0d write bursts outstanding", writes_open));
@@ -373,7 +405,7 @@ module wf_tb_axi_mem (
         burst_t head;
         logic [1:0] resp;
         head = aw_q.pop_front();
-        resp = RespOkay;
+        resp = head.fail ? RespSlverr : RespOkay;
         for (int i = 0; i <= int'(head.len); i++) begin
           if (hits(wr_err, head.addr + 32'(i) * 8)) resp = RespSlverr;
         end
@@ -388,12 +420,13 @@ module wf_tb_axi_mem (
                 "WLAST %0d on beat %0d of burst at %08h len %0d", beat.last, i, head.addr, head.len
                 ));
           answered.delete(beat_addr[31:3]);
-          if (!hits(wr_err, beat_addr)) begin
+          if (!head.fail && !hits(wr_err, beat_addr)) begin
             mem[beat_addr[31:3]] = beat.data;
             block_written[beat_addr[31:3]] = 1;
           end
         end
-        head.due = (head.due > cycle + 1) ? head.due : cycle + 1;
+        if (write_delay > 0) head.due = cycle + write_delay;
+        else head.due = (head.due > cycle + 1) ? head.due : cycle + 1;
         b_q.push_back(head);
         b_resp_q.push_back(resp);
       end
