@@ -112,6 +112,7 @@ def check(case_dir, out_dir):
 
     # Check the status records
     tolerance = expect.get("total_tolerance")
+    after_error = {int(d, 16) for d in expect.get("records_after_error", [])}
     by_desc = {}
     for record in expect["layers"]:
         by_desc.setdefault(int(record["desc"], 16), []).append(record)
@@ -123,6 +124,11 @@ def check(case_dir, out_dir):
         for k in range(4):
             status_addrs.add(desc + 32 + 8 * k)
             words.append([data for _, data, _ in observed.get(desc + 32 + 8 * k, [])])
+        # A record after a failing layer is written only if its address went out before the
+        # error response, which the testbench judges
+        if desc in after_error and all(len(w) == 0 for w in words):
+            print(f"  record at {desc + 32:x} not written, as the testbench allowed")
+            continue
         if any(len(w) != len(records) for w in words):
             failures.append(f"status at {desc + 32:x}: written "
                             f"{[len(w) for w in words]} times, expected {len(records)}")

@@ -86,6 +86,7 @@ class Case:
         self.jobs_done = 0
         self.next_job = 0
         self.completed = []
+        self.later_records = []
 
     # Memory
 
@@ -287,6 +288,8 @@ class Case:
             "may_read": [[f"{lo:x}", f"{hi:x}"] for lo, hi in merge_ranges(self.may_read)],
             "notes": self.notes,
         }
+        if self.later_records:
+            expect["records_after_error"] = [r["desc"] for r in self.later_records]
         with open(os.path.join(path, "expect.json"), "w") as handle:
             json.dump(expect, handle, indent=1)
         with open(os.path.join(path, "jobs.txt"), "w") as handle:
@@ -297,7 +300,8 @@ class Case:
         """Return the completed jobs in order, each with the exact fields of its records.
 
         The testbench compares the records in memory with these whenever JOBS_DONE
-        advances. Every field is hex.
+        advances. A record line gives a layer after a failing one, whose record the
+        testbench checks once the error drain has ended. Every field is hex.
         """
         lines = [f"# {self.name}: job descriptor and layers, then CODE STEPS STEPPING PAIRS"]
         for job in self.completed:
@@ -305,6 +309,9 @@ class Case:
             for record in job["records"]:
                 lines.append(f"layer {record['code']:x} {record['steps']:x} "
                              f"{record['stepping']:x} {record['pairs']:x}")
+        for record in self.later_records:
+            lines.append(f"record {record['desc']} {record['code']:x} {record['steps']:x} "
+                         f"{record['stepping']:x} {record['pairs']:x}")
         return "\n".join(lines) + "\n"
 
     # Script helpers

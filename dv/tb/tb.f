@@ -8,5 +8,6 @@ dv/tb/wf_tb_apb_host.sv
 dv/tb/wf_tb_radar.sv
 dv/tb/wf_tb_wr_mon.sv
 dv/tb/wf_tb_job_chk.sv
+dv/tb/wf_tb_err_mon.sv
 dv/tb/wf_tb_script.sv
 dv/tb/tb_top.sv

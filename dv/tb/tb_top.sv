@@ -268,6 +268,36 @@ module tb_top;
       .irq    (irq)
   );
 
+  wf_tb_err_mon u_err_mon (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awvalid(awvalid),
+      .awready(awready),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
   wf_tb_script u_script (
       .clk  (clk),
       .cycle(cycle),

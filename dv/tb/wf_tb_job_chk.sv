@@ -46,6 +46,8 @@ module wf_tb_job_chk (
 
   job_t jobs[$];
   record_t records[$];
+  record_t later[logic [31:0]];
+  bit later_judged[logic [31:0]];
   int next_job = 0;
   logic [31:0] jobs_done = 0;
   longint used[logic [28:0]];
@@ -69,7 +71,9 @@ module wf_tb_job_chk (
     $display("[%0d] wf_tb_job_chk: ERROR %s", cycle, text);
   endfunction
 
-  // Read the model's completed jobs: "job DESC LAYERS", then "layer CODE STEPS STEPPING PAIRS"
+  // Read the model's completed jobs: "job DESC LAYERS", then "layer CODE STEPS STEPPING PAIRS".
+  // "record DESC CODE STEPS STEPPING PAIRS" gives a layer after a failing one whose record
+  // is written only if its address went out before the error response.
   function automatic int load(input string path);
     int fd;
     string line;
@@ -94,12 +98,69 @@ module wf_tb_job_chk (
                     record.pairs) != 4)
           report($sformatf("bad line in %s: %s", path, line));
         records.push_back(record);
+      end else if (kind == "record") begin
+        record_t record;
+        logic [31:0] desc;
+        if ($sscanf(line, "record %h %h %h %h %h", desc, record.code, record.steps,
+                    record.stepping, record.pairs) != 5)
+          report($sformatf("bad line in %s: %s", path, line));
+        later[desc] = record;
       end else begin
         report($sformatf("bad line in %s: %s", path, line));
       end
     end
     $fclose(fd);
     return jobs.size();
+  endfunction
+
+  // Compare the exact fields of a record with the model
+  function automatic bit fields_match(input logic [63:0] words[4], input record_t want,
+                                      input string where);
+    if (words[0][31:0] != want.code || words[0][63:32] == 0 || words[1][31:0] != want.stepping ||
+        words[2][63:32] != want.steps || words[3] != want.pairs) begin
+      report({$sformatf("%s: CODE %0h TOTAL %0d STEPPING %0d STEPS %0d PAIRS %0d", where,
+                        words[0][31:0], words[0][63:32], words[1][31:0], words[2][63:32],
+                        words[3]),
+              $sformatf(", expected CODE %0h STEPPING %0d STEPS %0d PAIRS %0d", want.code,
+                        want.stepping, want.steps, want.pairs)});
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Judge the record of a layer after a failing one once the drain has ended. Its record is
+  // written in full with OKAY responses if its address went out before the error response
+  // (sent), and otherwise not written after the layer was pushed.
+  function automatic void check_record(input logic [31:0] desc, input bit sent,
+                                       input longint pushed, input string where);
+    logic [28:0] base;
+    logic [63:0] words[4];
+    int bad = 0;
+    if (!later.exists(desc)) begin
+      if (sent) tb_top.u_script.note({"job check: no model fields for the record of ", where});
+      return;
+    end
+    later_judged[desc] = 1;
+    base = 29'(desc >> 3) + StatusOffsetWords;
+    for (int k = 0; k < 4; k++) begin
+      longint okay;
+      okay = tb_top.u_mem.answered_at(base + 29'(k));
+      words[k] = tb_top.u_mem.peek(base + 29'(k));
+      if (sent && okay <= pushed) begin
+        report($sformatf("record of %s: status word %08h has no OKAY response", where,
+                         32'(base + 29'(k)) << 3));
+        bad++;
+      end else if (!sent && okay > pushed) begin
+        report($sformatf("record of %s: status word %08h written at cycle %0d after the error",
+                         where, 32'(base + 29'(k)) << 3, okay));
+        bad++;
+      end
+    end
+    if (sent && bad == 0 && !fields_match(words, later[desc], {"record of ", where})) bad++;
+    if (bad == 0 && sent)
+      tb_top.u_script.note({"job check: record of ", where, " written in full before the error"});
+    else if (bad == 0)
+      tb_top.u_script.note({"job check: record of ", where, " not written after the error"});
   endfunction
 
   // Check every record of the next completed job in the memory as it is now.
@@ -148,15 +209,7 @@ module wf_tb_job_chk (
       end
 
       // Compare the exact fields with the model
-      if (words[0][31:0] != want.code || words[0][63:32] == 0 || words[1][31:0] != want.stepping ||
-          words[2][63:32] != want.steps || words[3] != want.pairs) begin
-        report({$sformatf("%s: CODE %0h TOTAL %0d STEPPING %0d STEPS %0d PAIRS %0d", where,
-                          words[0][31:0], words[0][63:32], words[1][31:0], words[2][63:32],
-                          words[3]),
-                $sformatf(", expected CODE %0h STEPPING %0d STEPS %0d PAIRS %0d", want.code,
-                          want.stepping, want.steps, want.pairs)});
-        bad++;
-      end
+      if (!fields_match(words, want, where)) bad++;
     end
     if (bad == 0)
       tb_top.u_script.note($sformatf(
@@ -170,12 +223,13 @@ module wf_tb_job_chk (
 
   // Give the completed jobs checked so far against those the model expects
   function automatic string summary();
-    return $sformatf("%0d of %0d completed jobs checked at JOBS_DONE, %0d of them more than %0d cycles after the previous read",
-                     next_job, jobs.size(), late_jobs, ExactGap);
+    return $sformatf("%0d of %0d completed jobs checked at JOBS_DONE, %0d of them more than %0d cycles after the previous read, %0d of %0d records after a failing layer judged",
+                     next_job, jobs.size(), late_jobs, ExactGap, later_judged.size(),
+                     later.size());
   endfunction
 
   function automatic bit all_seen();
-    return next_job == jobs.size();
+    return next_job == jobs.size() && later_judged.size() == later.size();
   endfunction
 
   // Forget the port view at reset, where JOBS_DONE and IRQ_ENABLE return to 0

@@ -112,7 +112,7 @@ module wf_tb_script (
     finished = 1;
     if (!tb_top.u_jobs.all_seen()) tb_top.u_jobs.report(tb_top.u_jobs.summary());
     model_errors = tb_top.u_mem.error_count + tb_top.u_apb.error_count + tb_top.u_mon.error_count +
-        tb_top.u_jobs.error_count;
+        tb_top.u_jobs.error_count + tb_top.u_err_mon.error_count;
     checker_errors = tb_top.u_dut.u_top_chk.error_count;
     if (reason != "") error(reason);
     earliest = first_failure;
@@ -123,7 +123,9 @@ module wf_tb_script (
     consider(tb_top.u_apb.first_error, tb_top.u_apb.first_cycle, earliest, earliest_cycle);
     consider(tb_top.u_mon.first_error, tb_top.u_mon.first_cycle, earliest, earliest_cycle);
     consider(tb_top.u_jobs.first_error, tb_top.u_jobs.first_cycle, earliest, earliest_cycle);
+    consider(tb_top.u_err_mon.first_error, tb_top.u_err_mon.first_cycle, earliest, earliest_cycle);
     note({"job check: ", tb_top.u_jobs.summary()});
+    note({"error monitor: ", tb_top.u_err_mon.summary()});
     note($sformatf(
          "write bursts %0d, write beats %0d, read bursts %0d",
          tb_top.u_mon.write_bursts,
@@ -302,6 +304,7 @@ module wf_tb_script (
     case (command)
       "clear_err", "end": return 0;
       "mem", "wait_irq", "wait_idle", "cycles", "reset", "apb_rd_err", "dump": return 1;
+      "wr_resp", "rd_err_burst", "wr_err_burst": return 1;
       "apb_wr", "apb_wr_err", "push", "rd_err", "wr_err", "wait_read": return 2;
       "axi", "apb_rd", "apb_at_reset", "mem_rd": return 3;
       "radar": return 4;
@@ -358,6 +361,9 @@ module wf_tb_script (
       "cycles": repeat (dec(words[1])) @(posedge clk);
       "rd_err": tb_top.u_mem.add_rd_err(hex(words[1]), hex(words[2]));
       "wr_err": tb_top.u_mem.add_wr_err(hex(words[1]), hex(words[2]));
+      "rd_err_burst": tb_top.u_mem.add_rd_err_burst(hex(words[1]));
+      "wr_err_burst": tb_top.u_mem.add_wr_err_burst(hex(words[1]));
+      "wr_resp": tb_top.u_mem.set_write_delay(dec(words[1]));
       "clear_err": tb_top.u_mem.clear_err();
       "radar": tb_top.u_radar.start(hex(words[1]), dec(words[2]), dec(words[3]), dec(words[4]));
       "reset": begin
