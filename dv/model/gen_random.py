@@ -12,14 +12,14 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gen_cases import random_values, set_scale  # noqa: E402
-from wf_case import (CTRL_RUN, IRQ_ALL, REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS,  # noqa: E402
-                     REG_JOBS_DONE, REG_STATUS, Case)
+from wf_case import (CTRL_RUN, IRQ_ALL, REG_CTRL, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
+                     REG_IRQ_STATUS, REG_JOBS_DONE, REG_STATUS, Case)
 from wf_cycles import Latencies  # noqa: E402
-from wf_layer import (CODE_OK, OP_CONV, OP_DWCONV, OP_FC, SLOT_WORDS,  # noqa: E402
-                      WGT_SLOT_WORDS, Layer, check_layer, run_layer)
+from wf_layer import (CODE_AXI_RD, CODE_AXI_WR, CODE_OK, OP_CONV, OP_DWCONV,  # noqa: E402
+                      OP_FC, SLOT_WORDS, WGT_SLOT_WORDS, Layer, check_layer, run_layer)
 from wf_schedule import build_schedule  # noqa: E402
 
-NAME = re.compile(r"^random_(\d+)$")
+NAME = re.compile(r"^random_(err_)?(\d+)$")
 CTRL_RUN_NO_PWR = CTRL_RUN & ~0x100
 LATENCIES = (1, 2, 8, 20, 40, 40, 80, 160)
 READY_PERCENT = (10, 30, 50, 80, 80, 95, 100)
@@ -33,14 +33,14 @@ PUSH_CYCLES = 6
 class Draw:
     """Random choices of one seed, with the case they build."""
 
-    def __init__(self, seed):
+    def __init__(self, seed, name=None, stream=None):
         self.seed = seed
-        self.rng = np.random.default_rng(seed)
+        self.rng = np.random.default_rng(seed if stream is None else (stream, seed))
         rng = self.rng
         self.latency = int(rng.choice(LATENCIES))
         self.ready = int(rng.choice(READY_PERCENT))
         self.pwr_en = rng.random() < 0.75
-        self.case = Case(f"random_{seed}", seed,
+        self.case = Case(name or f"random_{seed}", seed,
                          Latencies(axi_latency=self.latency, ready_rate=self.ready / 100))
         self.case.next_free = 0x1000 + 8 * int(rng.integers(0, 512))
 
@@ -326,21 +326,126 @@ def random_case(seed):
     return c
 
 
+def input_row(layer):
+    """Return the first input row that some row tile of a layer loads, drawn by tile."""
+    rows = []
+    for y_lo, y_hi in layer.row_tiles:
+        touched = [r for y in range(y_lo, y_hi)
+                   for r in range(y * layer.stride - layer.padt,
+                                  y * layer.stride - layer.padt + layer.kh)
+                   if 0 <= r < layer.in_h]
+        if touched:
+            rows.append(min(touched))
+    return rows
+
+
+def error_targets(layers, index):
+    """Return (label, command, lo, hi, code) for each transfer of a layer that may fail."""
+    layer = layers[index]
+    targets = [("weights", "rd_err", layer.w_addr,
+                layer.w_addr + 8 * layer.ngroups * layer.group_words, CODE_AXI_RD)]
+    if not layer.casin:
+        if layer.op == OP_FC:
+            targets.append(("input vector", "rd_err", layer.in_addr,
+                            layer.in_addr + 8 * layer.in_wpp, CODE_AXI_RD))
+        for row in input_row(layer):
+            lo = layer.in_addr + 8 * row * layer.in_pitch
+            targets.append((f"input row {row}", "rd_err", lo, lo + 8 * layer.in_w * layer.in_wpp,
+                            CODE_AXI_RD))
+    if not layer.casout:
+        for row in range(layer.st_h):
+            lo = layer.out_addr + 8 * row * layer.out_pitch
+            targets.append((f"output row {row}", "wr_err", lo,
+                            lo + 8 * layer.st_w * layer.out_pix, CODE_AXI_WR))
+    return targets
+
+
+def error_case(seed):
+    """Build queued jobs of a seed and fail one transfer of one layer in them."""
+    d = Draw(seed, name=f"random_err_{seed}", stream=1)
+    c = d.case
+    c.total_tolerance = None
+    drawn = [draw_job(d, d.pick((1, 2, 2, 3))) for _ in range(d.pick((2, 2, 3, 4)))]
+
+    # Pick the failing layer and one of its transfers; a descriptor read for a CASOUT
+    # predecessor's check is left out, because it belongs to either layer
+    failing_job = d.between(0, len(drawn) - 1)
+    layers = drawn[failing_job]
+    index = d.between(0, len(layers) - 1)
+    targets = error_targets(layers, index)
+    if index == 0 or not layers[index - 1].casout:
+        targets.append(("descriptor", "rd_err", 0, 32, CODE_AXI_RD))
+    label, command, lo, hi, code = targets[d.between(0, len(targets) - 1)]
+
+    # Jobs before it complete, and later layers may store before the error response
+    jobs = []
+    for number, job_layers in enumerate(drawn):
+        if number < failing_job:
+            jobs.append(c.add_job(job_layers))
+        elif number == failing_job:
+            jobs.append(c.add_job(job_layers, axi_error=(index, code)))
+        else:
+            jobs.append(c.add_job(job_layers, run=False))
+    later = layers[index + 1:] + [x for job_layers in drawn[failing_job + 1:] for x in job_layers]
+    for layer in later:
+        if not layer.casout:
+            c.may_write.append((layer.out_addr, layer.out_addr + 8 * layer.st_h * layer.out_pitch))
+    if label == "descriptor":
+        lo += jobs[failing_job]["desc_addr"] + 64 * index
+        hi += jobs[failing_job]["desc_addr"] + 64 * index
+    pauses = [d.between(1, 400) if d.chance(0.3) else 0 for _ in jobs]
+    for number, job in enumerate(jobs):
+        job["push_time"] = sum(pauses[1:number + 1]) + PUSH_CYCLES * number
+    c.finish()
+    err_info = code | index << 8 | jobs[failing_job]["number"] << 24
+    assert c.err_info == err_info
+
+    # Push every job, wait for the drain and check that only the earlier jobs completed
+    c.notes.append(f"axi latency {d.latency}, ready {d.ready}%, "
+                   f"power control {'on' if d.pwr_en else 'off'}")
+    c.notes.append(f"{command} on the {label} of layer {failing_job}.{index}")
+    c.notes.append("cycles are reported against the model, not judged")
+    c.script += [
+        f"axi {d.latency} {d.ready} {seed}",
+        "mem mem.hex",
+        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
+        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
+        f"# {command} on the {label} of layer {index} of job {failing_job}",
+        f"{command} {lo:x} {hi:x}",
+    ]
+    for job, pause in zip(jobs, pauses):
+        if pause:
+            c.line(f"cycles {pause}")
+        c.push(job)
+    budget = 4 * sum(r["total"] for r in c.layer_records) + 40000
+    c.line(f"wait_idle {budget}")
+    c.line(f"apb_rd {REG_IRQ_STATUS:03x} 2 6")
+    c.line(f"apb_rd {REG_ERR_INFO:03x} {err_info:x} ff00ffff")
+    c.line(f"apb_rd {REG_STATUS:03x} 4 77")
+    c.line(f"apb_rd {REG_JOBS_DONE:03x} {c.jobs_done:x} ffffffff")
+    c.line(f"apb_wr {REG_IRQ_STATUS:03x} f")
+    c.line("clear_err")
+    c.line("dump dump.hex")
+    c.line("end")
+    return c
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate constrained-random job cases")
     parser.add_argument("--out", required=True, help="folder for the cases")
     parser.add_argument("--describe", action="store_true", help="print every layer drawn")
-    parser.add_argument("names", nargs="+", help="random_N names or seeds")
+    parser.add_argument("names", nargs="+",
+                        help="random_N or random_err_N names, or seeds of random_N")
     args = parser.parse_args()
     for name in args.names:
         match = NAME.match(name)
-        seed = int(match.group(1)) if match else int(name)
-        c = random_case(seed)
+        seed = int(match.group(2)) if match else int(name)
+        c = error_case(seed) if match and match.group(1) else random_case(seed)
         path = c.write(args.out)
         total = sum(r["total"] for r in c.layer_records)
-        print(f"random_{seed}: {len(c.jobs)} jobs, {len(c.layer_records)} layers, "
-              f"{len(c.writes)} output words, predicted {total} cycles, {c.notes[0]} "
-              f"-> {os.path.relpath(path)}")
+        print(f"{c.name}: {len(c.jobs)} jobs, {len(c.layer_records)} layers, "
+              f"{len(c.writes)} output words, predicted {total} cycles, "
+              f"{', '.join(c.notes[:-1])} -> {os.path.relpath(path)}")
         if args.describe:
             for record in c.layer_records:
                 print(f"  {record['job']}.{record['layer']} {record['shape']}")
