@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from wf_case import (CTRL_RUN, REG_CTRL, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
                      REG_IRQ_STATUS, REG_JOB_ADDR, REG_JOB_PUSH, REG_JOBS_DONE, REG_STATUS,
                      Case, read_map)
-from wf_cycles import JobModel  # noqa: E402
+from wf_cycles import JobModel, Latencies  # noqa: E402
 from wf_layer import (OP_CONV, OP_DWCONV, OP_FC, SLOT_WORDS, Layer, layer_acc,  # noqa: E402
                       run_layer)
 from wf_schedule import build_schedule  # noqa: E402
@@ -756,24 +756,84 @@ def record_error_in_flight():
     later = c.add_job([second])
     c.finish()
 
-    # Both layers compute and store, but no job completes
+    # Both layers compute and store, but no job completes. The testbench checks the record
+    # of job 1 against the model if its address went out before the error response, and
+    # otherwise checks that it is not written.
     c.jobs_done = 0
     c.completed = []
     c.err_info = 0x02 | failing["number"] << 24
-    record = later["desc_addr"] + 32
-    expected = later["records"][0]
+    c.later_records.append(later["records"][0])
     c.standard_start(axi_seed=c.seed)
     c.line(f"wr_err {failing['desc_addr'] + 32:x} {failing['desc_addr'] + 64:x}")
     c.push(failing)
     c.push(later)
     c.wait_irq(0x2, err_info=c.err_info)
-    c.line(f"# the record of job {later['number']} is in memory with CODE 0")
-    c.line(f"mem_rd {record:x} 0 ffffffff")
-    c.line(f"mem_rd {record + 8:x} {expected['stepping']:x} ffffffff")
-    c.line(f"mem_rd {record + 16:x} {expected['steps'] << 32:x} ffffffff00000000")
-    c.line(f"mem_rd {record + 24:x} {expected['pairs']:x} ffffffffffffffff")
     c.finish_script(jobs_done=0)
     return c
+
+
+# Issue stop after an error response, with slow write responses and no backpressure
+
+STOP_LATENCIES = Latencies(axi_latency=2, ready_rate=1.0)
+STOP_WRITE_DELAY = 150
+
+
+def stop_pair(c, rows=12, width=8):
+    """Return two double-buffered 3x3 layers, the second reading the first's output."""
+    first = make_layer(c, rows, width, 8, 8, k=3, pad=1, t=2, tg=1)
+    second, _ = next_layer(c, first, read_back(c, first), 8, k=3, pad=1, t=2, tg=1)
+    second.in_a, second.in_b, second.out_a, second.out_b = 2, 3, 0, 1
+    assert first.in_dbl and first.out_dbl and second.in_dbl and second.out_dbl
+    return first, second
+
+
+def stop_case(c, job, command, addr, code, index):
+    c.finish()
+    c.total_tolerance = None
+    c.notes.append(f"write responses come {STOP_WRITE_DELAY} cycles after the last beat, "
+                   "outside the cycle model, so TOTAL is reported only")
+    c.standard_start(axi_seed=c.seed, latency=STOP_LATENCIES.axi_latency, ready=100)
+    c.line(f"wr_resp {STOP_WRITE_DELAY}")
+    c.line(f"{command} {addr:x}")
+    c.push(job)
+    c.wait_irq(0x2, err_info=code | index << 8 | job["number"] << 24)
+    c.finish_script(jobs_done=0)
+    return c
+
+
+@case("rd_err_weights_stop")
+def rd_err_weights_stop():
+    c = Case("rd_err_weights_stop", 150, STOP_LATENCIES)
+
+    # Fail the first weight burst of layer 1, loaded ahead while layer 0 still stores
+    first, second = stop_pair(c)
+    job = c.add_job([first, second], axi_error=(1, 0x01))
+    return stop_case(c, job, "rd_err_burst", second.w_addr, 0x01, 1)
+
+
+@case("wr_err_store_stop")
+def wr_err_store_stop():
+    c = Case("wr_err_store_stop", 151, STOP_LATENCIES)
+
+    # Fail the first store burst of layer 1 while its later row tiles are still to be stored
+    first, second = stop_pair(c)
+    job = c.add_job([first, second], axi_error=(1, 0x02))
+    assert len(second.row_tiles) == 6
+    return stop_case(c, job, "wr_err_burst", second.out_addr, 0x02, 1)
+
+
+@case("rd_err_store_stop")
+def rd_err_store_stop():
+    c = Case("rd_err_store_stop", 152, STOP_LATENCIES)
+
+    # Fail the load of row tile 2 of layer 1 at its last input row, which no earlier tile
+    # reads, while the store of row tile 0 waits for its rows
+    first, second = stop_pair(c)
+    job = c.add_job([first, second], axi_error=(1, 0x01))
+    y_lo, _ = second.row_tiles[2]
+    row = y_lo + second.t
+    assert row < second.in_h
+    return stop_case(c, job, "rd_err_burst", second.in_addr + 8 * row * second.in_pitch, 0x01, 1)
 
 
 @case("push_refused")
