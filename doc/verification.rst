@@ -426,7 +426,14 @@ Command                      Action
                              at address a, then n cycles
 ``cycles <n>``               wait n cycles
 ``rd_err``, ``wr_err``       give SLVERR to reads or writes in ``[lo, hi)``
-``clear_err``                remove every error range
+``rd_err_burst <a>``         give SLVERR to every beat of the next read burst
+                             that starts at address a
+``wr_err_burst <a>``         give SLVERR to the next write burst that starts
+                             at address a
+``wr_resp <n>``              give each write response n cycles after the
+                             burst's last beat (0 returns to the latency
+                             counted from its address)
+``clear_err``                remove every error range and burst address
 ``radar <a> <w> <p> <f>``    radar DSP writes f frames of w words every p
                              cycles at a
 ``reset <cycles>``           hold ``rst_n`` low for n cycles mid-operation
@@ -467,7 +474,10 @@ The checker passes a run only when every rule below holds.
 * The writes to every expected output address are exactly the expected
   sequence, one write per layer that produces the word.
 * Every status record is written once per completed layer, with CODE,
-  STEPS, PAIRS and STEPPING exact and TOTAL within 3% of the model. A case
+  STEPS, PAIRS and STEPPING exact and TOTAL within 3% of the model. The
+  record of a layer after a failing one, listed under
+  ``records_after_error``, may also be missing, because the testbench
+  judges whether it is due. A case
   whose timing depends on other traffic reports TOTAL only.
 * No write falls outside the expected words, the status records and the
   regions of jobs that were cut short.
@@ -523,6 +533,33 @@ rules of its memory and host models and the bound checkers.
   read. IRQ_STATUS.JOB is set in the same cycle as JOBS_DONE advances, and
   ``irq`` follows the enabled bits, so no slack is allowed. With the job
   interrupt masked, only the record checks apply.
+* Nothing more is addressed for the failing layer or any later layer once
+  the block has received an error response. The error monitor
+  (``wf_tb_err_mon.sv``) reads the descriptors of every pushed job from the
+  memory model and numbers the layers in push order, job by job. A layer
+  owns the read of its descriptor, the reads of its input map and weights,
+  and the writes to its output map and its status record, so a map that one
+  layer writes and the next reads belongs to the writer for writes and to
+  the reader for reads. Each AR and AW burst goes to the oldest layer whose
+  descriptor has been read, whose record has not been addressed and whose
+  region holds the burst, and a burst that fits no pushed layer fails the
+  run. An R beat or B response other than OKAY makes the layer of its burst
+  the failing layer, and a later error of an earlier layer moves that point
+  back. From the cycle after the response, a burst of the failing layer or
+  of a later one whose valid flag rises fails the run with its cycle,
+  address, layer and the failing layer. A burst presented before the
+  response and the beats of an addressed write burst are legal. The monitor
+  forgets its layers at reset and once a read of IRQ_STATUS shows ERROR or
+  ABORT (or software clears either bit after an error response or an
+  abort), because the block has then finished its drain.
+* A status record after the failing layer is written in full with OKAY
+  responses if its address went out before the error response, and is
+  otherwise not written. At the end of the drain the monitor requires the
+  OKAY response of every such record addressed in time, and the job checker
+  compares it with the model when ``jobs.txt`` lists it in a line
+  ``record DESC CODE STEPS STEPPING PAIRS``. A listed record that was not
+  addressed in time must have no OKAY response since its job was pushed,
+  and a listed record never judged fails the run.
 * The power checks of ``wf_pwr_chk.sv`` described below.
 
 A copy of the memory model that applied the record data 30 cycles after its
@@ -607,7 +644,24 @@ out16_drain_1x1              INT16 outputs of a 1x1 layer whose passes wait
 record_error_in_flight       an error response to one job's status record
                              after the next job's record has left the
                              queue (C3)
+rd_err_weights_stop          SLVERR on the first weight burst of layer 1,
+                             loaded ahead while layer 0 still stores
+wr_err_store_stop            SLVERR on the first store burst of layer 1,
+                             with five later row tiles still to store
+rd_err_store_stop            SLVERR on the input load of row tile 2 of layer
+                             1 while the store of row tile 0 waits for its
+                             rows
 ============================ ==============================================
+
+The three ``_stop`` cases run one job of two 3x3 convolutions with padding
+1, each 8 channels to 8 on a map of 12 rows by 8 columns (IN_W 8), INT8,
+with T 2, TG 1 and double buffering. Layer 0 uses slots 0 and 1 for input
+and 2 and 3 for output, and layer 1 reads layer 0's output from memory with
+the slots the other way round. The memory answers reads after 2 cycles
+with every ready and valid flag high and gives each write response 150
+cycles after the burst's last beat, so layer 0 is still storing when layer
+1 loads its weights ahead. Layer 0 must complete with its output and record
+exact, its job must not complete, and ERR_INFO must name layer 1.
 
 Random jobs
 ~~~~~~~~~~~
@@ -647,6 +701,20 @@ fails stays in its list as a known issue. You can write and inspect a seed with:
 .. code-block:: sh
 
    python3 dv/model/gen_random.py --out $BUILD/cases --describe 17
+
+Seeds named ``random_err_N`` draw two to four jobs in the same way, from a
+random stream of their own, push them back to back and fail one layer. The
+memory gives SLVERR to the layer's weights, to one input row that a row
+tile of it loads first, to its input vector, to one of its stored rows or
+to its descriptor. The descriptor of a layer behind a CASOUT layer is not
+drawn, because that layer reads it for its own check. The jobs before the
+failing one must complete, the layers before the failing layer must store
+their outputs and records, and the later layers may write only into their
+own maps. After the drain the script checks IRQ_STATUS.ERROR, ERR_INFO and
+JOBS_DONE, and the error monitor judges every burst after the error
+response. The CI list runs seeds 6, 8 and 35, which queue three or four jobs
+under backpressure and fail weights, a store and an input row, and the
+regression list runs seeds 1 to 40.
 
 Power checks
 ~~~~~~~~~~~~
