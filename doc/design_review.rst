@@ -5,8 +5,9 @@ The plan was reviewed before design work against the requirements and the
 plan alone, by working concrete cases through it and reporting the faults
 that could be shown. A second reading of the plan added cases S1 to S4. The
 change that overlaps loads with compute and queues the status records was
-reviewed in the same way before it was built (cases P1 to P5), and the code
-review before release added cases C1 to C5. The table keeps each failing
+reviewed in the same way before it was built (cases P1 to P5). The code
+review before release added cases C1 to C5, and a later reading of the RTL
+against the specification added C6 and C7. The table keeps each failing
 case, its severity, the fix now in the design, and the test or run that
 covers it.
 
@@ -239,6 +240,33 @@ covers it.
        tree, and no document names a team role.
      - ``make targets`` on the final tree; a search of the repository for
        role names
+   * - C6
+     - A fully connected layer with IN_A 1, OUT_A 0 and LTILE 0x10010000,
+       0x00150000 or 0x14110000 was rejected with SLOT_CLASH, and a fully
+       connected CASOUT layer with OUT_DBL with CASCADE, although fully
+       connected layers ignore IN_B, IN_DBL, OUT_B and OUT_DBL. With those
+       fields accepted, a fully connected CASOUT layer still stored its
+       vector and released its slot before the CASIN layer read it.
+     - Medium
+     - The descriptor check clears IN_DBL and OUT_DBL of a fully connected
+       layer where it decodes them, and the sequencer skips the store of a
+       fully connected CASOUT layer.
+     - ``fc_ignored_fields``, ``fc_casout_pair``
+   * - C7
+     - After an SLVERR on layer 1's first weight burst, 7 more weight bursts
+       and 3 input loads of layer 1 were addressed while layer 0 finished.
+       After a write error on a store, later stores of that layer were
+       addressed up to 1,300 cycles later, and after a read error a layer's
+       waiting stores went out.
+     - Medium
+     - Both DMA engines keep the earliest failing layer's tag from the cycle
+       of its error response. Reads of that layer and later ones are held,
+       and their write bursts are dropped with their data, so earlier
+       layers' status records still go out.
+     - ``rd_err_weights_stop``, ``wr_err_store_stop``,
+       ``rd_err_store_stop``, ``random_err_*`` with the error monitor of the
+       top-level testbench; ``unit-dma``; proofs ``wf_dma_rd`` and
+       ``wf_dma_wr``
 
 Radar chain
 -----------

@@ -557,23 +557,26 @@ An error belongs to the layer whose descriptor or transfer caused it: a
 descriptor that fails its check, or a read or write response other than OKAY
 on one of its transfers. Layers before the failing one finish normally,
 including their stores and status records, and their jobs complete. Nothing
-more is issued for the failing layer or any later layer. If an earlier layer
-then fails as well, its error replaces the recorded one. A job that has a
-failed layer never completes.
+more is issued for the failing layer or any later layer. After the cycle in
+which an error response arrives, no burst of its layer or of a later layer
+is addressed. Their bursts that still wait in the block are dropped with
+their data, and only a burst whose address was presented before the
+response completes. If an earlier layer then fails as well, its error
+replaces the recorded one. A job that has a failed layer never completes.
 
 Once every earlier layer has finished, the block retires every outstanding
 burst (write bursts already addressed send all their beats), clears every
 engine, token and counter, discards the queued jobs, writes ERR_INFO and
 sets IRQ_STATUS.ERROR.
 
-A status record is written only for a layer before the recorded error. A
-record that is still in the status queue when the error is recorded is
-discarded, but a record that has already left the queue for the write
-engine is still written.
+A status record is written for every layer before the failing one. A
+record of the failing layer or of a later layer is written only if its
+address was presented before the error response arrived, and is otherwise
+discarded.
 
 Records are addressed in layer order and only after every store response
 of their layer, so the one error of an earlier layer that can arrive after
-a later record has left the queue is an error response to the earlier
+a later record has been addressed is an error response to the earlier
 layer's own status record. After the error drain you then see the
 following:
 
@@ -582,8 +585,10 @@ Item                            Value
 =============================== ==============================================
 record of the failing layer     whatever the memory kept of a write that got
                                 an error response
-record of the later layer       written in full with OKAY responses: CODE 0
-                                and its counters, as for a completed layer
+record of the later layer       written in full with OKAY responses (CODE 0
+                                and its counters, as for a completed layer)
+                                if its address was presented before the error
+                                response, and otherwise not written
 JOBS_DONE                       not incremented for the failing job, for the
                                 job of the later layer or for any later job
 ERR_INFO                        CODE 0x02, and LAYER and JOB of the failing
