@@ -5,20 +5,31 @@ import argparse
 import sys
 
 
+def collapse(text):
+    """Return text without leading and trailing blanks and with inner runs of blanks as one."""
+    return " ".join(text.split())
+
+
 def find_line(lines, old, hint):
-    """Return the index of the line whose text is exactly old, nearest the hint, or None."""
-    want = old.strip()
-    matches = [index for index, text in enumerate(lines) if text.strip() == want]
+    """Return the index of the line that matches old with blanks collapsed, or None.
+
+    Of several matching lines, one with the exact spacing of old is taken first,
+    so that a row keeps its line while the file keeps that spacing, and then the
+    line nearest the hint.
+    """
+    want = collapse(old)
+    matches = [index for index, text in enumerate(lines) if collapse(text) == want]
     if not matches:
         return None
-    return min(matches, key=lambda index: (abs(index + 1 - hint), index))
+    exact = old.strip()
+    return min(matches, key=lambda index: (lines[index].strip() != exact, abs(index + 1 - hint), index))
 
 
 def main():
     parser = argparse.ArgumentParser(description="Find a mutant row's old text and apply its new text")
     parser.add_argument("path", help="RTL file to search")
     parser.add_argument("hint", type=int, help="line number of the row, used only as a hint")
-    parser.add_argument("old", help="old text of the line, without its indentation")
+    parser.add_argument("old", help="old text of the line; blanks are compared collapsed")
     parser.add_argument("new", nargs="?", help="new text; without it only print the line found")
     args = parser.parse_args()
 

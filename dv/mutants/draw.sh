@@ -63,12 +63,15 @@ drawn=$(mktemp)
 rows=$(mktemp)
 for kind in control data; do
   need=need_$kind
-  # Leave out lines already in the table, matched by file and text
-  tail -n +2 "$table" | awk -F'\t' '{ print $2 "\t" $5 }' > "$drawn"
+  # Leave out lines already in the table, matched by file and by text with
+  # blanks collapsed as the runner compares them
+  tail -n +2 "$table" | awk -F'\t' '{ text = $5; gsub(/[ \t]+/, " ", text);
+    sub(/^ /, "", text); sub(/ $/, "", text); print $2 "\t" text }' > "$drawn"
   # Keep the seen list non-empty, since awk reads an empty first file as the second
   echo "(none)" >> "$drawn"
   awk -F'\t' 'NR==FNR { seen[$0] = 1; next }
-    { text = $3; sub(/^[ \t]+/, "", text); if (!(($1 "\t" text) in seen)) print }' "$drawn" \
+    { text = $3; gsub(/[ \t]+/, " ", text); sub(/^ /, "", text); sub(/ $/, "", text)
+      if (!(($1 "\t" text) in seen)) print }' "$drawn" \
     "$candidates.$kind" \
     | shuf -n "${!need}" --random-source=<(yes "$seed-$kind-$next_id") \
     | perl -F'\t' -lane '

@@ -114,8 +114,8 @@ run_row() {
   local dir=$build/m$id verdict found start=$SECONDS
   make_copy "$dir"
 
-  # Find the old text, with the line number only as a hint. A row whose
-  # test has not joined CI yet is listed and not run.
+  # Find the old text with blanks collapsed and the line number only as a
+  # hint. A row whose test has not joined CI yet is listed and not run.
   if [ -f "$joined" ] && ! grep -qx "$test" "$joined"; then
     verdict=waiting
     found=$line
