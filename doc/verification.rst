@@ -1192,14 +1192,18 @@ committed before any run. A row leaves it only when its mutant does not
 build or its line is gone, and later draws only add rows.
 
 The runner finds a row by its old text, which must match a whole line of the
-file exactly apart from indentation. The line number is only a hint that
-picks the nearest of several equal lines, so a row survives edits elsewhere
-in its file. A row whose old text is no longer in its file is reported as
-``line gone`` and is not counted. When rows are lost this way, run the draw
-script again. It counts the live rows of each kind and appends new rows, with
-new numbers and a seed that depends on the next number, until 30 rows are
-live and half of them are in control logic. It never changes or removes a
-row, and it skips lines whose text is already in the table.
+file with blanks collapsed: leading and trailing blanks are ignored and a run
+of blanks inside the line counts as one, so a row keeps its line when Verible
+re-aligns the code. The line number is only a hint. Of several matching
+lines, one with the exact spacing of the row is taken first and then the one
+nearest the hint, so a row survives edits elsewhere in its file. The new
+text replaces the line found and keeps its indentation. A row whose old text
+matches no line of its file is reported as ``line gone`` and is not counted.
+When rows are lost this way, run the draw script again. It counts the live
+rows of each kind and appends new rows, with new numbers and a seed that
+depends on the next number, until 30 rows are live and half of them are in
+control logic. It never changes or removes a row, and it skips lines whose
+text, compared in the same way, is already in the table.
 
 .. code-block:: sh
 
@@ -1236,7 +1240,7 @@ open          a survivor listed in ``dv/mutants/open.tsv``, a known issue
 nobuild       Verilator or the C++ compiler reports an error
 timeout       the build and run exceed ``MUTANT_TIMEOUT`` (900 s)
 noverdict     the simulation ends without a verdict, for example a crash
-line gone     the old text is no longer in the file
+line gone     no line of the file matches the old text
 ============= ============================================================
 
 A build error, a time-out and a run without a verdict are never counted as
@@ -1262,24 +1266,34 @@ state (all zeros), reset is a free input that may come in any cycle, and
 the proof is by k-induction with depth 4 on the real parameters. Row 36 also
 needs an invariant that induction cannot find by itself: the two copies of
 ``sq_row_base`` may differ only while the store sequencer is in ``SQ_IDLE``,
-because every store command loads the row base before the walk starts. Each
-proof takes about 30 s. As a check of the setup, ``m36.sby`` fails on the
-killed mutant 22 and on a copy whose store command no longer loads the row
-base, and ``m37.sby`` fails on the mutant of row 31.
+because every store command loads the row base before the walk starts.
+
+Row 1 changes an output that is defined only part of the time.
+``dma_wr_done_err`` of ``wf_dma_wr`` is read only together with
+``dma_wr_done``, so ``m1.sby`` takes it out of the output comparison and
+asserts instead that the two copies agree in every cycle in which
+``dma_wr_done`` is high. The proof reads ``wf_dma_wr`` and finds its
+submodules by name in the RTL folder, so a new submodule needs no change to
+the proof. The write buffer macro is cut out: its read data is one input
+shared by both copies, and its inputs are compared.
+
+The proofs of rows 36 and 37 take about 30 s each and that of row 1 about
+three minutes. As a check of the setup, ``m36.sby`` fails on the killed
+mutant 22 and on a copy whose store command no longer loads the row base,
+``m37.sby`` fails on the mutant of row 31, and ``m1.sby`` fails on a copy
+that reports every empty store as failed and on one that reports a store as
+failed only when both an earlier and its last response are errors.
 
 Results
 ~~~~~~~
 
-The table has 36 rows. Row 5 was removed because its mutant does not build.
-Rows 1, 6, 8, 16, 18 and 30 lost their lines when the command processor,
-the write engine and the term encoder were rewritten, so the draw script
-added rows 31 to 37 to bring the table back to 30 live rows. The figures
-below are from ``make mutants`` on the merged tree (``MUTANT_JOBS=3``,
-1,018 s of wall time on a shared machine). Rows 31, 36 and 37 were run
-again after the new ``tb_cmd`` case and the sequential proofs were added,
-each with ``dv/mutants/run.sh <id>`` and its baseline (``MUTANT_JOBS=1``,
-``JOBS=2``). Row 31 was killed in 191 s, and rows 36 and 37 survived their
-tests and were proved equivalent, in 22 s and 194 s including the test.
+The table has 36 rows, of which rows 31 to 37 come from later draws. Row 5
+was removed because its mutant does not build. Rows 6, 16, 18 and 30 lost
+their lines when the command processor and the term encoder were
+rewritten, so 32 rows are live, 17 of them in control logic. The figures
+below are from ``make mutants`` on this tree with its baselines
+(``MUTANT_JOBS=2``, ``JOBS=2``, no ``ccache``), which took 1,944 s of wall
+time and 4,373 s of processor time on a shared machine.
 
 === ===================== ===================================================
 ID  Line                  Reason for removal
@@ -1292,13 +1306,13 @@ ID  Line                  Reason for removal
 === ================ ======= ============ ==========================================
 ID  Unit             Kind    Verdict      Catching test or reason
 === ================ ======= ============ ==========================================
-1   wf_dma_wr        control line gone    the write engine no longer has the line
+1   wf_dma_wr        control equivalent   ``m1.sby``
 2   wf_dma_wr_seq    control killed       tb_dma
 3   wf_cmd_seq       control killed       tb_cmd
 4   wf_pe            control killed       tb_pe
 6   wf_cmd           control line gone    the status arbiter was removed
 7   wf_cmd_fetch     control killed       tb_cmd
-8   wf_cmd_seq       control line gone    the store hold was removed
+8   wf_cmd_seq       control killed       tb_cmd
 9   wf_cmd           control killed       tb_cmd
 10  wf_cmd_fetch     control killed       tb_cmd
 11  wf_cmd_fetch     control killed       tb_cmd
@@ -1332,14 +1346,14 @@ ID  Unit             Kind    Verdict      Catching test or reason
 37  wf_cmd_stat      data    equivalent   ``m37.sby``
 === ================ ======= ============ ==========================================
 
-Of the 30 live rows, 25 are killed, 4 are proved equivalent and 1 is
+Of the 32 live rows, 26 are killed, 5 are proved equivalent and 1 is
 waived, so no row is open. A survivor of a row drawn after its unit's tests
 were written stays in the table as a known issue, like a new test that
 fails: it is listed with its reason in ``dv/mutants/open.tsv``, reported as
 ``open`` by the runner, and not counted in the closing line. A row that is
 not in that list and survives fails the target. The list is empty now.
 
-Rows 31, 36 and 37 change reset values. Row 31 starts the completed-store
+Rows 1, 31, 36 and 37 change reset values. Row 31 starts the completed-store
 count of ``wf_cmd_stat`` at 255, so until the first clear the sequencer sees
 every store one response late. That only matters for a load behind a store
 that has left the 8-entry fence table. ``tb_cmd`` runs a ten-tile layer and
@@ -1352,21 +1366,30 @@ load must wait for the second. The case runs before the first clear of the
 test, because a clear sets the count to zero. Rows 36 and 37 change the
 reset values of ``sq_row_base``, which every store command loads before the
 walk reads it, and ``tenc_step_s1``, which counts only into a valid layer
-entry and no entry is valid in the first cycle after reset. Both are proved
-equivalent by the sequential proofs above.
+entry and no entry is valid in the first cycle after reset. Row 1 starts
+``dma_wr_done_err`` at 1, which no reader sees: ``wf_cmd`` and
+``wf_cmd_stat`` read it only together with ``dma_wr_done``, and every edge
+that raises ``dma_wr_done`` also loads it. Rows 1, 36 and 37 are proved
+equivalent by the sequential proofs above. Row 8 keeps ``rd_valid`` high
+after a fully connected weight command is taken, so the command is sent
+again, and the fully connected layer of ``tb_cmd`` fails its read command
+check.
 
 Cost
 ~~~~
 
-The whole table ran in 1,373 s of processor time with the cache filled by
-``make test-units`` and no baseline runs, as in CI (``MUTANT_BASELINE=0``,
-one row at a time on two cores of a shared machine, 1,105 s of wall time).
-Every row was judged as in the table above. A ``tb_cmd`` row took about
-15 to 60 s of wall time and a ``tb_dma`` row about 10 s. A ``tb_pe`` row
-took two to three minutes, because Verilator alone needs about a minute for
-the PE array and the unoptimized simulation runs for about 40 s. The eqy
-proof of row 19 took about two and a half minutes with its test, and the
-other three proofs under a minute each.
+With the cache filled by ``make test-units`` and no baseline runs, as in
+CI (``MUTANT_BASELINE=0``, one row at a time on two cores of a shared
+machine), the live rows other than rows 1 and 8 ran in 1,373 s of
+processor time and 1,105 s of wall time. Rows 1 and 8 add a ``tb_dma`` run,
+a ``tb_cmd`` run and the proof of row 1, which alone takes about 160 s of
+processor time. A
+``tb_cmd`` row took about 15 to 60 s of wall time and a ``tb_dma`` row
+about 10 s. A ``tb_pe`` row took two to three minutes, because Verilator
+alone needs about a minute for the PE array and the unoptimized simulation
+runs for about 40 s. The eqy proof of row 19 took about two and a half
+minutes with its test, and the other eqy and SymbiYosys proofs under a
+minute each, except that of row 1.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~

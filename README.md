@@ -131,7 +131,7 @@ its pushes by a sweep of delays rather than by the model.
 | Check | Figure | Target |
 |---|---|---|
 | Line and branch coverage of the RTL | 99.9% of lines, 98.9% of branches, 41 of 41 cover points | `make coverage` |
-| Mutants | 30 live rows: 25 killed, 4 proved equivalent, 1 waived, none open | `make mutants` |
+| Mutants | 32 live rows: 26 killed, 5 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count; 6 of them run in CI | `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
