@@ -57,7 +57,9 @@ chain below). It is usable alone, and the NPU does not depend on it.
   SG13G2 SRAM macros, with per-macro sleep, per-PE clock gating that follows
   the masks down the pipeline, and clock-gated post-processor lanes.
 - Abort and AXI errors retire every burst, clear every engine and report the
-  failing layer. Per-layer status records carry cycle and term counters.
+  failing layer. From an error response on, no burst of the failing layer
+  or a later one is addressed, while earlier layers finish. Per-layer status
+  records carry cycle and term counters.
 
 The interface is specified in `doc/interface.rst`, the design in
 `doc/architecture.rst`, verification in `doc/verification.rst`, the
