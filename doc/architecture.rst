@@ -314,7 +314,8 @@ its layer. The DMA reports every write completion with a status flag
 (``dma_wr_done_status``), because records can pass store commands and the
 two kinds no longer complete in command order. A job completes at the OKAY
 response of its last record unless an error is recorded for that layer or
-an earlier one, and records of layers after a recorded error are not sent.
+an earlier one. Records of layers after a recorded error are not sent, and
+those already in the DMA but not yet addressed are dropped there.
 
 The store sequencer of the write engine takes a record between two store
 bursts, once the reads of the previous burst have returned, and pushes its
@@ -326,11 +327,29 @@ record.
 Error and abort drain
 ---------------------
 
-On an abort or an error the command processor raises ``cmd_flush``. Engines
-then stop starting new work. The DMA issues no new addresses, accepts and
-discards outstanding read data, sends the data of every write burst already
-addressed and collects every response. Once ``dma_idle`` and ``post_idle``
-are high (no bursts outstanding and no writes left in the scratchpad
-queues), the command processor pulses ``cmd_clear`` for one cycle. That
-pulse clears every engine FIFO, token, credit, tag FIFO, drain flag and
-counter.
+On an abort the command processor raises ``cmd_flush`` at once. On an error
+it first waits in its drain state until every layer before the failing one
+has finished, and raises ``cmd_flush`` then.
+
+The DMA stops the failing layer's work without waiting for the flush. Each
+engine keeps the earliest layer tag of any error response since the last
+clear (``wf_dma_stop``) and also takes the current cycle's responses into
+its raise decision, so no burst of that layer or a later one is addressed
+after the response. The read engine holds such a command where it is,
+because everything behind it in its queue belongs to the same or later
+layers. The write engine cannot hold, because an earlier layer's status
+record can wait behind up to 24 store bursts of later layers. It drops a
+stopped burst once its words are buffered and discards the words behind
+the beats of the addressed bursts, without ``WVALID``. The store sequencer
+abandons a stopped store at its next burst boundary, because the store's
+rows may never complete once its loads are held. A tile store reports its
+first error response at once, since its later bursts can be dropped, and
+dropped work reports no completion.
+
+Once ``cmd_flush`` is up, engines stop starting new work. The DMA issues
+no new addresses, accepts and discards outstanding read data, sends the data
+of every write burst already addressed and collects every response. Once
+``dma_idle`` and ``post_idle`` are high (no bursts outstanding and no writes
+left in the scratchpad queues), the command processor pulses ``cmd_clear``
+for one cycle. That pulse clears every engine FIFO, token, credit, tag FIFO,
+drain flag and counter.

@@ -1003,13 +1003,19 @@ Proof                    Module           Method         Properties
                                           16 cycles      its command exactly once, no
                                                          beat refused, at most 8 bursts
                                                          outstanding, load address
-                                                         after its fence
+                                                         after its fence, no burst of
+                                                         a failing or later layer
+                                                         raised after its error
 ``wf_dma_wr``            ``wf_dma_wr``    bounded,       every beat inside an addressed
                                           16 cycles      burst with wlast on the last,
-                                                         every response matched, each
-                                                         command done once, at most 8
-                                                         bursts outstanding, a store
-                                                         counted after its responses
+                                                         every beat carries its own
+                                                         word, every response matched,
+                                                         each command done once, at
+                                                         most 8 bursts outstanding, a
+                                                         store counted after its
+                                                         responses, no burst of a
+                                                         failing or later layer raised
+                                                         after its error
 ``wf_cmd_fence``         ``wf_cmd_seq``   bounded,       a load that overlaps an earlier
                                           30 cycles      store still without its
                                                          responses carries a fence that
@@ -1091,11 +1097,18 @@ The write harness numbers its tile stores and places the number in the upper
 address bits, so every burst names its store. It answers each burst once its
 address and its last beat have arrived. The proof checks the burst and beat
 structure, that every response finds its burst, that each command reports
-done exactly once, and that ``dma_stores_done`` never counts a tile store
-while one of its bursts is still without its response.
+done exactly once while no error has been seen, and that
+``dma_stores_done`` never counts a tile store while one of its bursts is
+still without its response. The harness numbers the scratchpad words it
+returns, and the proof checks that every beat carries the word of its own
+position, so a dropped burst's words never reach W.
 
-Both proofs run without flush and clear, so the error and abort paths, which
-drop beats on purpose, are not covered. They are bounded to 16 cycles from
+Both harnesses also place each command's layer tag in the address. Their
+responses can fail, and the other engine's error responses are free inputs,
+so the proofs check against their own record of the earliest failing tag
+that no burst of that layer or a later one is raised after its error
+response. Both proofs run without flush and clear, so the abort path and
+the drain after an error are not covered. They are bounded to 16 cycles from
 reset. That reaches descriptor, weight and fully connected input beats
 through to their ports, but not an activation command, which first spends
 10 cycles in its size multiply, nor the limit of 8 outstanding bursts,
@@ -1155,7 +1168,17 @@ Checker                    Bound to         Assertions
                                             and wlast against a mirror of the
                                             addresses, every response matched,
                                             each command done once, store count
-                                            behind the completed tile stores
+                                            behind the completed tile stores, no
+                                            burst both raised and dropped, every
+                                            buffer pop claimed by a burst,
+                                            dropped words never on W, buffer
+                                            level equal to claimed and unclaimed
+                                            words
+``wf_dma_chk.sv``          ``wf_dma``       the layer tag of every burst on the
+                                            bus, no burst of a failing or later
+                                            layer raised after its error
+                                            response, both engines' stop state
+                                            equal to the one seen on the bus
 ``wf_cmd_fence_chk.sv``    ``wf_cmd_seq``   every load passes only overlapping
                                             stores that are complete, against
                                             the last 32 tile stores
