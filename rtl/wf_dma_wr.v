@@ -247,8 +247,10 @@ module wf_dma_wr (
                       (dma_wr_resp_err && !pend_wr_gap[WCMD_TAG_W-1]);
   wire pend_whole = ({2'b00, pend_len} <= wr_avail);
 
+  // The length queue also holds dropped bursts, so a raise needs its room
+  // as well as an outstanding slot.
   wire aw_raise = pend_valid && !awvalid && !cmd_flush && !pend_stopped &&
-                  (wr_outst < WR_OUTST_MAX) && pend_whole;
+                  (wr_outst < WR_OUTST_MAX) && wlen_ready && pend_whole;
   wire aw_fire = awvalid && awready;
 
   // Drop a stopped burst once its words are buffered. Its words then leave the
