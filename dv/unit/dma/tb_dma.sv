@@ -372,6 +372,7 @@ module tb_dma;
   bresp_t  b_q          [$];
   int      wr_outst = 0;
   bit      aw_hold = 1'b0;
+  bit      w_hold = 1'b0;
   bit      b_hold = 1'b0;
   longint  wr_err_at = -1;
 
@@ -437,7 +438,7 @@ module tb_dma;
         if (aw_q[i].got == aw_q[i].beats) b_q.push_back('{aw_q[i].err, cycle + LATENCY});
       end
       awready <= !chance(axi_stall_pct) && !aw_hold;
-      wready  <= !chance(axi_stall_pct);
+      wready  <= !chance(axi_stall_pct) && !w_hold;
       if (bvalid && bready) begin
         if (bresp != 2'b00 && wr_err_at < 0) wr_err_at = cycle;
         void'(b_q.pop_front());
@@ -1030,6 +1031,8 @@ module tb_dma;
   int     fills_before;
   int     stores_before;
   int     records_before;
+  int     reads_before;
+  int     unsent;
   longint t0;
   real    rate;
 
@@ -1386,6 +1389,64 @@ module tb_dma;
     if (!dma_idle) fail("not idle with the failing store left");
     check_none_after(aw_raised, rd_err_at, 32'h0050_0000, 32'h0050_0100, "store of the failing layer");
     if (rd_err_seen[11] == 0) fail("read error not reported with its tag");
+    consume_wgt(0);
+    flush_clear();
+
+    // A dropped burst takes the last beat length entry behind seven bursts waiting
+    // for their beats, and the previous layer's record is raised next. The bursts
+    // carry two beats, because a burst's entry is freed once its last beat is loaded
+    // and one beat is loaded while WREADY is low.
+    $display("[%0d] dropped burst behind seven bursts waiting for their beats", cycle);
+    err_lo.push_back(32'h0064_0000);
+    err_hi.push_back(32'h0064_0008);
+    preload_slot(0);
+    preload_slot(3);
+    own_slot(0, 0);
+    own_slot(3, 0);
+    aw_hold = 1'b1;
+    w_hold = 1'b1;
+    reads_before = act_reads;
+    store_tile(3, 32'h0061_0000, 0, 0, 1, 7, 2, 32, 3);
+    push_wr(wcmd(WCMD_TILE, 4, 32'h0062_0000, 3, 0, 1, 2, 1, 16, 1, 1, 1, '0));
+    while (act_reads < reads_before + 16) @(posedge clk);
+    wait_cycles(20);
+
+    // Stop layer 4 with its store burst buffered behind the held addresses
+    fills_before = wgt_fills[0];
+    load_wgt(4, 32'h0064_0000, 0, 16);
+    while (rd_err_at < 0) @(posedge clk);
+    store_status(3, 32'h0063_0020, rand_record());
+    while (exp_status[0].taken < 0) @(negedge clk);
+    wait_cycles(20);
+
+    // Accept the addresses while the beats are held
+    aw_hold = 1'b0;
+    wait_cycles(200);
+    unsent = 0;
+    foreach (aw_q[i]) if (aw_q[i].got == 0) unsent++;
+    $display("[%0d]   %0d bursts addressed with no beats sent", cycle, unsent);
+    if (unsent < 7)
+      fail($sformatf("%0d bursts waiting for their beats, expected at least 7", unsent));
+    w_hold = 1'b0;
+
+    // Release the beats and wait for the stores, the record and idle
+    t0 = cycle;
+    while (exp_soc.size() > 0 || exp_done.size() > 0 || exp_status.size() > 0 ||
+           exp_st_done.size() > 0 || exp_spad.size() > 0 || !dma_idle) begin
+      if (cycle - t0 > 3000)
+        fail($sformatf(
+             "%0d store words, %0d records and %0d completions missing after the beats resumed",
+             exp_soc.size(),
+             exp_status.size(),
+             exp_done.size() + exp_st_done.size()
+             ));
+      @(posedge clk);
+    end
+    $display("[%0d]   stores and record written %0d cycles after the beats resumed", cycle,
+             cycle - t0);
+    check_none_after(aw_raised, rd_err_at, 32'h0062_0000, 32'h0062_0100, "store of the failing layer");
+    if (rd_err_seen[4] == 0) fail("read error not reported with its tag");
+    wait_wgt_fill(0, fills_before + 1);
     consume_wgt(0);
     flush_clear();
 
