@@ -899,36 +899,41 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make targets`` on the final tree
-(``JOBS=3``, 25 minutes on a shared eight-core machine, build included). It
-ran 263 cases. The 200 random seeds give no layer records and count only
-towards bit-exact output, and the other cases give 161 layers with a model
-TOTAL under a tolerance and 280 conv layers.
+The figures below are from one run of ``make targets`` (``JOBS=2``, 30
+minutes on a shared eight-core machine while two unit layouts ran, build
+included), on the tree before the write engine's length-queue guard, which
+changes no cycle unless a dropped burst finds seven bursts waiting for
+their beats. It ran 311 cases. The 200 random seeds and the 40 seeds with a
+failing transfer give no layer records and count only towards bit-exact
+output, and the other cases give 171 layers with a model TOTAL under a
+tolerance and 284 conv layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   met         263 of 263 cases
-Layer cycles       met         161 of 161 layers within 3%, worst 2.7%
-                               (``corner_min_values`` layer 0.1)
-DMA stalls         missed      180 of 280 conv layers over, worst 72.4%
-                               (``chain6_1x1`` layer 0.4), 4.1% of all
-                               conv cycles: 3.7% before the first step of
+Bit-exact output   met         311 of 311 cases
+Layer cycles       met         171 of 171 layers within 3%, worst 2.7%
+                               (``fc_ignored_fields`` layer 0.0 and
+                               ``corner_min_values`` layer 0.1)
+DMA stalls         missed      184 of 284 conv layers over, worst 72.4%
+                               (``chain6_1x1`` layer 0.4), 4.2% of all
+                               conv cycles: 3.8% before the first step of
                                a layer and 0.4% after it
 PE toggles         met         59.2% (261,930,334 against 442,512,865)
 ================== =========== ============================================
 
-The worst layers against the model are layer 0.1 of ``corner_min_values``
+The worst layers against the model are the first fully connected layer of
+``fc_ignored_fields`` (+2.7%) and layer 0.1 of ``corner_min_values``
 (+2.7%), a short a16w16o16 layer whose TOTAL moves with the random ready
 flags of the memory, and the fully connected layer fc5 of the gesture
 network cases (+1.7%). ``out16_drain_1x1``, whose passes wait for the
 INT16 drain, is within 1.3%.
 
 Nearly all of the DMA stall comes before the first step of a layer. Of the
-180 conv layers over 5%, 174 wait more than 5% before their first step, and
+184 conv layers over 5%, 178 wait more than 5% before their first step, and
 96 of these are the small single-layer jobs of ``push_at_start``. The others
 are mostly layers whose first load no compute can hide: the 12x12 layers of
-the error, abort and reset cases (6.0% to 6.7%), the layers of the small
+the error, abort and reset cases (6.0% to 7.3%), the layers of the small
 directed cases (9% to 36%, ``conv3x3_s2_pad1_int8`` 16.2%, of which 14.3%
 before the first step), pw4 of the gesture network cases (8.3% to 8.7%) and
 the chained 1x1 layers of ``chain6_1x1`` (22% to 72%). Five layers wait more

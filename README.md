@@ -119,15 +119,16 @@ targets ORFS with the IHP SG13G2 PDK.
 The target figures were measured at AXI latency 40 with 20% random
 backpressure on every channel, by the make target named beside them, on the
 regression list. The script finds no layer records for the 200 random
-seeds, so they count only towards bit-exact output, and it reports the
+seeds and the 40 seeds with a failing transfer, so they count only towards
+bit-exact output, and it reports the
 TOTAL of `push_at_start` without comparing it, because that case places
 its pushes by a sweep of delays rather than by the model.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
-| Bit-exact output | every test | 263 of 263 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
-| Per-layer cycles against the model | 3% | met: 161 of 161 layers within 3%, worst 2.7% (`corner_min_values` layer 0.1) | `make targets` |
-| DMA stalls on conv layers | 5% | missed: 180 of 280 conv layers over, 4.1% of all conv cycles, of which 3.7% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
+| Bit-exact output | every test | 311 of 311 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
+| Per-layer cycles against the model | 3% | met: 171 of 171 layers within 3%, worst 2.7% (`fc_ignored_fields` layer 0.0) | `make targets` |
+| DMA stalls on conv layers | 5% | missed: 184 of 284 conv layers over, 4.2% of all conv cycles, of which 3.8% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
 | Check | Figure | Target |
@@ -176,7 +177,7 @@ missed, as listed below.
 Each line is a missed target, a failing or missing check, or a weakness
 found by a probe or by reading the design.
 
-- DMA stalls miss the 5% target, and the part that misses is the wait before a layer's first step: 3.7% of all conv cycles against 0.4% after it, and 174 of the 180 layers over 5% exceed the limit before their first step alone. These are first loads that no compute hides: the 12x12 layers of the error, abort and reset cases (6.0% to 6.7%), single-layer cases (`conv3x3_s2_pad1_int8` 16.2%, 14.3% of it before its first step), the pointwise layer pw4 of the gesture stream (8.3% to 8.7%), the chained 1x1 layers of `chain6_1x1` (22% to 72%) and 96 of the 144 small single-layer jobs of `push_at_start`, which times pushes to job starts. Five layers exceed the limit after their first step: layer 0.2 of `corner_min_values` (9.1%), layer 0.2 of `masks_r6` in three runs (5.8%) and `out16_drain_1x1` (5.5%). The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.5% and conv2 0.4%). These figures are from `make targets` on the regression list.
+- DMA stalls miss the 5% target, and the part that misses is the wait before a layer's first step: 3.8% of all conv cycles against 0.4% after it, and 178 of the 184 layers over 5% exceed the limit before their first step alone. These are first loads that no compute hides: the 12x12 layers of the error, abort and reset cases (6.0% to 7.3%), single-layer cases (`conv3x3_s2_pad1_int8` 16.2%, 14.3% of it before its first step, `apb_held_reset` 15.1%), the pointwise layer pw4 of the gesture stream (8.3% to 8.7%), the chained 1x1 layers of `chain6_1x1` (22% to 72%) and 96 of the 144 small single-layer jobs of `push_at_start`, which times pushes to job starts. Five layers exceed the limit after their first step: layer 0.2 of `corner_min_values` (9.1%), layer 0.2 of `masks_r6` in three runs (5.8%) and `out16_drain_1x1` (5.5%). The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.5% and conv2 0.4%). These figures are from `make targets` on the regression list.
 - Per-layer cycles meet the 3% target, but the model still departs from
   the design where the specification leaves the timing open (verification
   guide, Where the model is not exact). The model does not delay a step
