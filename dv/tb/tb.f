@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 --no-sched-zero-delay
+-Idv/tb
 dv/checkers/wf_top_chk.sv
 dv/checkers/wf_store_rows_chk.sv
 dv/checkers/wf_cmd_stat_mon.sv

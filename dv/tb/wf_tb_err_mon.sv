@@ -32,6 +32,7 @@ module wf_tb_err_mon (
 );
 
   `include "wf_regs.vh"
+  `include "wf_tb_desc.svh"
 
   localparam logic [7:0] RecordLen = 8'd3;
   localparam logic [31:0] RecordOffset = 32'h20;
@@ -124,36 +125,10 @@ module wf_tb_err_mon (
   function automatic layer_t decode(input logic [31:0] desc, input int push, input int index);
     layer_t layer;
     logic [63:0] words[DescriptorWords];
-    logic [31:0] lcfg, lshape, lchan, lpitch;
-    longint in_w, in_h, in_c, out_c, kh, kw, pad_w, pad_h, out_w, out_h, groups, chunks;
-    bit fc, dw, act16, wgt16, out16, pool, s2;
+    longint groups, chunks;
+    desc_fields_t f;
     for (int k = 0; k < DescriptorWords; k++) words[k] = tb_top.u_mem.read_word(desc + 32'(8 * k));
-    lcfg = words[0][31:0];
-    lshape = words[0][63:32];
-    lchan = words[1][31:0];
-    lpitch = words[3][63:32];
-    fc = lcfg[1:0] == 2'd2;
-    dw = lcfg[1:0] == 2'd1;
-    act16 = lcfg[4];
-    wgt16 = lcfg[5];
-    out16 = lcfg[6];
-    pool = lcfg[8];
-    s2 = lcfg[9];
-    kh = longint'(lcfg[14:12]);
-    kw = longint'(lcfg[18:16]);
-    pad_h = longint'(lcfg[21:20]) + longint'(lcfg[23:22]);
-    pad_w = longint'(lcfg[25:24]) + longint'(lcfg[27:26]);
-    in_w = longint'(lshape[9:0]);
-    in_h = longint'(lshape[25:16]);
-    in_c = longint'(lchan[13:0]);
-    out_c = longint'(lchan[29:16]);
-    if (fc) begin
-      out_w = 1;
-      out_h = 1;
-    end else begin
-      out_w = in_w + pad_w >= kw ? ((in_w + pad_w - kw) >> s2) + 1 : 0;
-      out_h = in_h + pad_h >= kh ? ((in_h + pad_h - kh) >> s2) + 1 : 0;
-    end
+    f = desc_fields(words[0], words[1], words[3]);
 
     layer.push = push;
     layer.index = index;
@@ -166,29 +141,29 @@ module wf_tb_err_mon (
     layer.record_resp = 0;
 
     // Input map, read unless it comes from the scratchpad
-    layer.has_input = !lcfg[10];
+    layer.has_input = !f.casin;
     layer.in_base = longint'(words[2][31:0]) >> 3;
-    layer.in_pitch = longint'(lpitch[11:0]);
-    layer.in_rows = in_h;
-    layer.in_span = in_w * ceil_div(in_c, act16 ? 4 : 8);
+    layer.in_pitch = longint'(f.lpitch[11:0]);
+    layer.in_rows = f.in_h;
+    layer.in_span = f.in_w * ceil_div(f.in_c, f.act16 ? 4 : 8);
     // Take a single row, or a pitch the check rejects, as packed rows
-    if (in_h == 1 || layer.in_pitch < layer.in_span) layer.in_pitch = layer.in_span;
+    if (f.in_h == 1 || layer.in_pitch < layer.in_span) layer.in_pitch = layer.in_span;
 
     // Weights
-    groups = ceil_div(out_c, 8);
-    chunks = (dw ? 1 : ceil_div(in_c, 16)) * kh * kw;
+    groups = ceil_div(f.out_c, 8);
+    chunks = (f.dw ? 1 : ceil_div(f.in_c, 16)) * f.kh * f.kw;
     layer.w_base = longint'(words[2][63:32]) >> 3;
-    if (dw) layer.w_words = groups * (8 + (wgt16 ? 2 : 1) * kh * kw);
-    else layer.w_words = groups * (8 + chunks * (wgt16 ? 32 : 16));
+    if (f.dw) layer.w_words = groups * (8 + (f.wgt16 ? 2 : 1) * f.kh * f.kw);
+    else layer.w_words = groups * (8 + chunks * (f.wgt16 ? 32 : 16));
 
     // Output map, written unless it stays in the scratchpad
-    layer.has_output = !lcfg[11];
+    layer.has_output = !f.casout;
     layer.out_base = longint'(words[3][31:0]) >> 3;
-    layer.out_pitch = longint'(lpitch[23:12]);
-    layer.out_pix = longint'(lpitch[31:24]);
-    layer.out_rows = pool ? out_h >> 1 : out_h;
-    layer.out_cols = pool ? out_w >> 1 : out_w;
-    layer.out_wpp = ceil_div(out_c, out16 ? 4 : 8);
+    layer.out_pitch = longint'(f.lpitch[23:12]);
+    layer.out_pix = longint'(f.lpitch[31:24]);
+    layer.out_rows = f.pool ? f.out_h >> 1 : f.out_h;
+    layer.out_cols = f.pool ? f.out_w >> 1 : f.out_w;
+    layer.out_wpp = ceil_div(f.out_c, f.out16 ? 4 : 8);
     if (layer.out_pix == 0 || layer.out_pitch == 0) layer.has_output = 0;
     return layer;
   endfunction

@@ -36,6 +36,7 @@ module wf_tb_wr_mon (
 );
 
   `include "wf_regs.vh"
+  `include "wf_tb_desc.svh"
 
   localparam logic [7:0] DescriptorLen = 8'd3;
   localparam int DescriptorWords = 4;
@@ -181,51 +182,26 @@ module wf_tb_wr_mon (
   // Decode the output map of a fetched descriptor by the derived sizes of the specification
   function automatic layer_t decode(input logic [31:0] desc, input logic [63:0] words[$]);
     layer_t layer;
-    logic [31:0] lcfg, lshape, lchan, ltile, lpitch;
-    longint in_w, in_h, out_c, kh, kw, pad_w, pad_h, out_w, out_h;
-    bit fc, out16, pool, s2, casout;
-    lcfg = words[0][31:0];
-    lshape = words[0][63:32];
-    lchan = words[1][31:0];
-    ltile = words[1][63:32];
-    lpitch = words[3][63:32];
-    fc = lcfg[1:0] == 2'd2;
-    out16 = lcfg[6];
-    pool = lcfg[8];
-    s2 = lcfg[9];
-    casout = lcfg[11];
-    kh = longint'(lcfg[14:12]);
-    kw = longint'(lcfg[18:16]);
-    pad_h = longint'(lcfg[21:20]) + longint'(lcfg[23:22]);
-    pad_w = longint'(lcfg[25:24]) + longint'(lcfg[27:26]);
-    in_w = longint'(lshape[9:0]);
-    in_h = longint'(lshape[25:16]);
-    out_c = longint'(lchan[29:16]);
-    if (fc) begin
-      out_w = 1;
-      out_h = 1;
-    end else begin
-      out_w = in_w + pad_w >= kw ? ((in_w + pad_w - kw) >> s2) + 1 : 0;
-      out_h = in_h + pad_h >= kh ? ((in_h + pad_h - kh) >> s2) + 1 : 0;
-    end
+    desc_fields_t f;
+    f = desc_fields(words[0], words[1], words[3]);
     layer.desc = desc;
     layer.fetched = cycle;
-    layer.stored = !casout;
+    layer.stored = !f.casout;
     layer.base = longint'(words[3][31:0]) >> 3;
-    layer.rows = pool ? out_h >> 1 : out_h;
-    layer.cols = pool ? out_w >> 1 : out_w;
-    layer.wpp = out16 ? (out_c + 3) / 4 : (out_c + 7) / 8;
-    layer.pitch = longint'(lpitch[23:12]);
-    layer.pix = longint'(lpitch[31:24]);
+    layer.rows = f.pool ? f.out_h >> 1 : f.out_h;
+    layer.cols = f.pool ? f.out_w >> 1 : f.out_w;
+    layer.wpp = f.out16 ? (f.out_c + 3) / 4 : (f.out_c + 7) / 8;
+    layer.pitch = longint'(f.lpitch[23:12]);
+    layer.pix = longint'(f.lpitch[31:24]);
     layer.expected = layer.rows * layer.cols * layer.wpp;
     layer.outputs = 0;
     layer.status = 0;
     layer.serial = next_serial++;
 
     // Note the slots the layer names
-    layer.slots = 4'b0001 << ltile[17:16] | 4'b0001 << ltile[25:24];
-    if (!fc && ltile[20]) layer.slots |= 4'b0001 << ltile[19:18];
-    if (!fc && ltile[28]) layer.slots |= 4'b0001 << ltile[27:26];
+    layer.slots = 4'b0001 << f.ltile[17:16] | 4'b0001 << f.ltile[25:24];
+    if (!f.fc && f.ltile[20]) layer.slots |= 4'b0001 << f.ltile[19:18];
+    if (!f.fc && f.ltile[28]) layer.slots |= 4'b0001 << f.ltile[27:26];
 
     // A layer whose map cannot be laid out will fail its check and writes nothing
     if (layer.pix < layer.wpp || layer.pitch < layer.cols * layer.pix ||
