@@ -1408,9 +1408,9 @@ The table has 36 rows, of which rows 31 to 37 come from later draws. Row 5
 was removed because its mutant does not build. Rows 6, 16, 18 and 30 lost
 their lines when the command processor and the term encoder were
 rewritten, so 32 rows are live, 17 of them in control logic. The figures
-below are from ``make mutants`` on this tree with its baselines
-(``MUTANT_JOBS=2``, ``JOBS=2``, no ``ccache``), which took 1,944 s of wall
-time and 4,373 s of processor time on a shared machine.
+below are from the mutant step of the CI run given under Continuous
+integration (``MUTANT_BASELINE=0``, two rows at a time with ``ccache``),
+which took 762 s of wall time and 1,501 s of processor time.
 
 === ===================== ===================================================
 ID  Line                  Reason for removal
@@ -1495,18 +1495,12 @@ check.
 Cost
 ~~~~
 
-With the cache filled by ``make test-units`` and no baseline runs, as in
-CI (``MUTANT_BASELINE=0``, one row at a time on two cores of a shared
-machine), the live rows other than rows 1 and 8 ran in 1,373 s of
-processor time and 1,105 s of wall time. Rows 1 and 8 add a ``tb_dma`` run,
-a ``tb_cmd`` run and the proof of row 1, which alone takes about 160 s of
-processor time. A
-``tb_cmd`` row took about 15 to 60 s of wall time and a ``tb_dma`` row
-about 10 s. A ``tb_pe`` row took two to three minutes, because Verilator
-alone needs about a minute for the PE array and the unoptimized simulation
-runs for about 40 s. The eqy proof of row 19 took about two and a half
-minutes with its test, and the other eqy and SymbiYosys proofs under a
-minute each, except that of row 1.
+In the CI run given above, with the cache filled by ``make test-units``, a
+``tb_cmd`` row took 15 to 35 s of wall time and a ``tb_dma`` row about
+14 s. A ``tb_pe`` row took two to four minutes, because Verilator alone
+needs about a minute for the PE array and the unoptimized simulation runs
+for about 40 s. The rows with a proof took 195 s (row 19, eqy), 206 s
+(row 1) and 24 to 79 s (rows 24, 36 and 37), each with its test.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1596,45 +1590,37 @@ outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
 solvers are taken from the build machine, because Debian carries older
 versions of them.
 
-The whole of ``make ci`` has not been timed in one run, and not on two
-cores. Measure it with the command below on an otherwise idle machine.
+The figures below come from one run of ``.ci/run`` in a fresh clone with
+an empty home folder, held to two cores with ``taskset -c 0,1`` while two
+unit layouts ran on the other six cores of the machine. It ended with 489
+passed, 0 failed, in 47 min 34 s, of which ``make ci`` took 2,840 s with
+4,973 s of processor time. You can repeat it with the command below, best
+on an otherwise idle machine.
 
 .. code-block:: sh
 
    taskset -c 0,1 make ci BUILD=<folder>
 
-Each step was timed alone on an eight-core machine that was running other
-builds, the tests and the mutants held to two cores with ``taskset``. Wall
-times there followed the load, so the table gives the processor time (user
-and system) of each step. The two-core figure is the wall time measured on
-two cores where one is given, and otherwise half the processor time plus
-the parts that use one core: the Verilator front end, the unit simulations
-and the store fence proof, which runs beside the other six.
+======================== ========== ==============
+Step                     Wall (s)   Processor (s)
+======================== ========== ==============
+lint                     41         80
+elab                     70         75
+unit tests               416        573
+top tests                471        808
+model self-test          15         15
+formal                   303        544
+coverage                 2          2
+mutants                  762        1,501
+radar lint and elab      5          6
+radar unit tests         27         27
+radar top tests          105        166
+radar model self-test    6          6
+radar formal             248        475
+radar coverage           6          6
+radar mutants            362        684
+======================== ========== ==============
 
-=============== ============== ============ ================
-Step            Before (CPU s) Now (CPU s)  Two cores (s)
-=============== ============== ============ ================
-lint            70             83           40
-elab            56             56           56
-unit tests      799            602          411 (measured)
-top tests       508            723          400
-model self-test 10             10           10
-formal          361            317          174 (measured)
-coverage        1,824          2            2
-mutants         not timed      1,373        700
-total                          3,166        1,793
-=============== ============== ============ ================
-
-The mutant figure assumes two rows at a time, as ``make mutants`` runs by
-default. One row at a time took 1,105 s.
-
-The run now needs about 30 minutes on two cores, against about 67 before,
-where the mutants are counted at the half hour that their earlier figures
-gave. The coverage step no longer builds or runs anything, and the coverage
-of the shared runs was the same as before (line 2,702 of 2,704, branch 7,395
-of 7,482, 40 of 41 cover points). Over the seven units, skipping the C++
-optimizer saves more compile time than the slower simulations of ``tb_pe``
-and ``tb_tenc`` cost (about 40 s each against 5 s optimized), although for
-``tb_pe`` alone the two came out about even. The estimate leaves no margin
-for a slower machine, and the limit of 6,600 s still keeps the run inside
-two hours.
+The NPU's steps took 2,080 s and the radar chain's 759 s. The run misses
+the aim of half an hour on two cores. The limit of 6,600 s still keeps it
+inside the two hours that CI allows.

@@ -237,10 +237,10 @@ found by a probe or by reading the design.
   by the output check.
 - CI misses its aim of half an hour on two cores. `.ci/run` from a fresh
   clone with an empty HOME, restricted to two cores (`taskset -c 0,1`)
-  while unit layouts ran on the other cores, took 36 min 41 s: `make ci`
-  2,186 s with 3,324 s of processor time, 465 passed, 0 failed. The NPU's
-  steps took 1,583 s of it (mutants 651 s, top-level cases 341 s, unit
-  tests 324 s) and the radar chain's 603 s.
+  while two unit layouts ran on the other cores, took 47 min 34 s: `make ci`
+  2,840 s with 4,973 s of processor time, 489 passed, 0 failed. The NPU's
+  steps took 2,080 s of it (mutants 762 s, top-level cases 471 s, unit
+  tests 416 s, proofs 303 s) and the radar chain's 759 s.
 
 ## Radar chain
 
