@@ -136,7 +136,7 @@ its pushes by a sweep of delays rather than by the model.
 | Line and branch coverage of the RTL | 99.9% of lines, 98.9% of branches, 41 of 41 cover points | `make coverage` |
 | Mutants | 32 live rows: 26 killed, 5 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
-| Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count; 6 of them run in CI | `make test-top` |
+| Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count, and so do 40 of 40 seeds with one failing transfer under the error monitor; 6 and 3 of them run in CI | `make targets`, `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 | Routed netlists of the PE and the register block | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL | `make gate PNR_TOP=wf_pe`, `make gate PNR_TOP=wf_regs` |
 | Synthesized netlists of the other units | leave reset from unknown state with every control output known (Icarus); the term encoder's unit testbench passes with its 2 by 2 netlist | `make gate-reset` |
