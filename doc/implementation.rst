@@ -401,8 +401,8 @@ histogram alone is 13,560 cells and 159,598 um2 in each of the 64 PEs.
 Unit layouts
 ~~~~~~~~~~~~
 
-Each unit was laid out with ``make pnr`` on its own build folder, two or
-three cores each on a shared 8-core machine, and checked with
+Each unit was laid out with ``make pnr`` on its own build folder, two to
+four cores each on a shared 8-core machine, and checked with
 ``make pnr-check``. Slacks are in ns, the worst over the slow and fast
 corners. They come from the final report where the run finished, and
 otherwise from the report of the last stage it completed, which is named.
@@ -413,8 +413,8 @@ Unit         Array  Cells        Die (mm2) Setup          Hold           DRC    
 ============ ====== ============ ========= ============== ============== ======== =============================
 ``wf_pe``    8 x 8  16,558       0.650     +0.56          +0.19          0        pass
 ``wf_regs``  8 x 8  644          0.039     +2.53          +0.19          0        pass
-``wf_cmd``   8 x 8  50,136       3.029     -0.10 (GRT)    +0.20 (GRT)    0        not finished, antenna repair
-``wf_dma``   8 x 8  23,818       2.068     +2.35 (GRT)    +0.02 (GRT)    0        not finished, antenna repair
+``wf_cmd``   8 x 8  50,469       3.063     +0.84          +0.17          0        pass
+``wf_dma``   8 x 8  24,279       2.090     +2.33          +0.08          0        pass
 ``wf_spad``  8 x 8  54,456       8.613     +0.14 (CTS)    +0.20 (CTS)    none     fail, global routing congested
 ``wf_opf``   8 x 8  163,093      5.701     +2.35 (FP)     +0.20 (FP)     none     not laid out, stopped after
                                                                                   the floorplan
@@ -422,20 +422,25 @@ Unit         Array  Cells        Die (mm2) Setup          Hold           DRC    
 ``wf_post``  2 x 2  29,030       1.368     +2.29 (GRT)    +0.20 (GRT)    0        not finished, antenna repair
 ============ ====== ============ ========= ============== ============== ======== =============================
 
-Four runs had not finished when these figures were taken. The DRC column
+Two runs had not finished when these figures were taken. The DRC column
 gives the violations after the last complete iteration of the detailed
-router. The command processor, the DMA and the post-processor reached zero
-router violations (after six, six and five optimization iterations) and
-were still inserting antenna diodes and routing the changed nets again.
-The term encoder (19,964 and then 8,420 violations) was still in detailed
-routing, about 1 hour 20 minutes after it started, with each optimization
-iteration taking 15 to 25 minutes on the shared machine.
+router. The post-processor reached zero router violations after five
+optimization iterations and was still inserting antenna diodes and routing
+the changed nets again. The term encoder (19,964 and then 8,420
+violations) was still in detailed routing, about 1 hour 20 minutes after it
+started, with each optimization iteration taking 15 to 25 minutes on the
+shared machine.
 
-The command processor fails setup after global routing by 0.10 ns, on a
-path from ``u_fetch.fetch_layer[0]`` through 28 cells, most of them a
-ripple carry chain, to the output ``cmd_rd_cmd[36]``. The clock reaches the
-launching flop after 1.64 ns, which the output budget of 3.75 ns does not
-allow for, so the path has 7.1 ns for its logic.
+The command processor took 3 hours 17 minutes on four cores, of which
+detailed routing took 2 hours 26 minutes: 27,326 violations after the
+first pass, zero after the fifth optimization iteration, then two rounds
+of antenna repair. Its worst setup path after global routing was 0.04 ns
+short, from ``u_fetch.fetch_layer[0]`` through a ripple carry chain to the
+output ``cmd_rd_cmd[33]``, because the clock latency of the launching flop
+is charged against the output budget of 3.75 ns. The repair of the routed
+design brought the same path to +0.84 ns at the slow corner, with the
+clock at that flop after 1.04 ns. The worst hold path is +0.17 ns at the fast corner, from
+``u_fetch.out_ctx`` to ``u_seq.seq_ctx``. The final report gives 85.75 MHz.
 
 The scratchpad failed global routing. After 30 extra iterations the router
 still had 2,286 overflowing edges (572 on Metal2, 415 on Metal3, 1,117 on
@@ -458,13 +463,17 @@ by ``WF_PNR_SMALL``, its run was stopped during global placement to leave
 the cores to the other units, and its figures above are those of the
 floorplan, without wires or clock tree.
 
-The DMA run stopped once in global routing, with the router error
+A DMA run once stopped in global routing, with the router error
 ``GRT-0183`` (heap underflow in the 3D maze router) during the repair after
-global routing. It was run again from that stage with
-``SKIP_INCREMENTAL_REPAIR`` set for ``wf_dma``, so its timing is repaired
-after clock tree synthesis only. Its worst hold path after global routing
-is from ``rdata[38]`` to a data pin of a read buffer macro (+0.02 ns at
-the slow corner).
+global routing, so ``SKIP_INCREMENTAL_REPAIR`` is set for ``wf_dma`` and
+its timing is repaired after clock tree synthesis and after detailed
+routing. The run took 2 hours 28 minutes on four cores, of which detailed
+routing took 1 hour 56 minutes, with zero violations after the fourth
+optimization iteration and five rounds of antenna repair. Its worst setup
+path is +2.33 ns, from the input ``cmd_flush`` to the output ``dma_idle``,
+and its worst hold path +0.08 ns at the fast corner, from
+``u_wr.u_seq.st_data`` to a data pin of a write buffer macro. The final
+report gives 98.32 MHz.
 
 PE layout
 ~~~~~~~~~
@@ -513,8 +522,13 @@ Unit         Netlist              ``gate-reset``                  ``gate-top`` o
 ============ ==================== =============================== ============================================
 ``wf_pe``    routed               pass                            pass, ``conv3x3_s1_pad1_int8`` in all 64 PEs
 ``wf_regs``  routed               pass                            pass, ``conv3x3_s1_pad1_int8``
-``wf_cmd``   synthesized          pass                            not run, no routed netlist
-``wf_dma``   synthesized          pass                            not run, no routed netlist
+``wf_cmd``   routed               pass                            pass, ``conv3x3_s1_pad1_int8``,
+                                                                  ``fc_ignored_fields``, ``fc_casout_pair``,
+                                                                  ``axi_err_random_r2``
+``wf_dma``   routed               pass                            pass with the macro models,
+                                                                  ``conv3x3_s1_pad1_int8``, the three
+                                                                  ``_stop`` cases, ``random_err_6``,
+                                                                  ``axi_err_random_r2``
 ``wf_spad``  synthesized          pass                            not run, no routed netlist
 ``wf_opf``   synthesized          pass                            not run, no routed netlist
 ``wf_tenc``  synthesized          pass                            ``gate-unit`` pass on the synthesized netlist

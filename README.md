@@ -138,7 +138,7 @@ its pushes by a sweep of delays rather than by the model.
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count, and so do 40 of 40 seeds with one failing transfer under the error monitor; 6 and 3 of them run in CI | `make targets`, `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
-| Routed netlists of the PE and the register block | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL | `make gate PNR_TOP=wf_pe`, `make gate PNR_TOP=wf_regs` |
+| Routed netlists of the PE, the register block, the command processor and the DMA | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL (the DMA with the SRAM macro models) | `make gate PNR_TOP=wf_pe`, `wf_regs`, `wf_cmd`, `wf_dma` |
 | Synthesized netlists of the other units | leave reset from unknown state with every control output known (Icarus); the term encoder's unit testbench passes with its 2 by 2 netlist | `make gate-reset` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
@@ -157,8 +157,8 @@ unchanged. Slacks are the worst over the slow and fast corners at 80 MHz.
 |---|---|---|---|---|---|---|
 | `wf_pe` | 8 x 8 | 16,558 | 0.650 mm2 | +0.56 / +0.19 | 0 | pass |
 | `wf_regs` | 8 x 8 | 644 | 0.039 mm2 | +2.53 / +0.19 | 0 | pass |
-| `wf_cmd` | 8 x 8 | 50,136 | 3.029 mm2 | -0.10 / +0.20 after global route | 0 so far | not finished |
-| `wf_dma` | 8 x 8 | 23,818 | 2.068 mm2 | +2.35 / +0.02 after global route | 0 so far | not finished |
+| `wf_cmd` | 8 x 8 | 50,469 | 3.063 mm2 | +0.84 / +0.17 | 0 | pass |
+| `wf_dma` | 8 x 8 | 24,279 | 2.090 mm2 | +2.33 / +0.08 | 0 | pass |
 | `wf_spad` | 8 x 8 | 54,456 | 8.613 mm2 | +0.14 / +0.20 after clock tree | not routed | fail: global routing congested |
 | `wf_opf` | 8 x 8 | 163,093 | 5.701 mm2 | +2.35 / +0.20 at floorplan | not routed | not laid out |
 | `wf_tenc` | 2 x 2 | 37,176 | 1.544 mm2 | +3.66 / +0.20 after global route | in detailed routing | not finished |
@@ -169,7 +169,7 @@ and have no final report; their figures are the last stage's. See
 `doc/implementation.rst` for the runs.
 
 This is not a release. A release passes `make pnr` on every unit, and only
-the PE and the register block have passed. The DMA stall target is also
+the PE, the register block, the command processor and the DMA have passed. The DMA stall target is also
 missed, as listed below.
 
 ## Known issues
@@ -183,24 +183,24 @@ found by a probe or by reading the design.
   guide, Where the model is not exact). The model does not delay a step
   whose operand reads come late, follows the weight chunk rules back over
   two chunks only, and its DMA_WAIT is above the design's on most layers.
-- The block as a whole has not passed layout. Only the PE and the register
-  block pass `make pnr`. The command processor fails setup by 0.10 ns after
-  global routing on a path into its output `cmd_rd_cmd[36]` (28 cells,
-  mostly a ripple carry, with 1.64 ns of clock latency charged against the
-  output budget), which needs an RTL change. The scratchpad's global
+- The block as a whole has not passed layout. Only the PE, the register
+  block, the command processor and the DMA pass `make pnr`. The command
+  processor's worst setup path still runs into its output `cmd_rd_cmd`
+  (from `u_fetch.fetch_layer[0]`, 0.04 ns short after global routing and
+  +0.84 ns after the repair of the routed design), and the DMA's hold margin
+  is +0.08 ns, into a data pin of a write buffer macro. The scratchpad's global
   routing ended congested (2,286 overflowing edges in the channels between
   activation-bank macros stacked by the macro placer), so it needs a
   larger halo or a placement by hand. The operand fetch cannot shrink with
   the array define, because its column rotation is written for 8 columns,
-  and at 147,650 cells it was not laid out. The DMA, term encoder and
-  post-processor runs had not finished when these figures were taken, and
-  the DMA's hold margin after global routing is only +0.02 ns. The DMA
-  runs with `SKIP_INCREMENTAL_REPAIR`, because the incremental global router
-  stopped on a heap underflow (GRT-0183).
-- Gate-level runs of the routed netlists were made for the PE and the
-  register block only. The other units' synthesized netlists pass the reset
-  check from unknown state, and the top-level gate build with SRAM macros
-  (DMA, scratchpad) has not been run. The reference model takes only the
+  and at 147,650 cells it was not laid out. The term encoder and
+  post-processor runs had not finished when these figures were taken. The
+  DMA runs with `SKIP_INCREMENTAL_REPAIR`, because the incremental global
+  router once stopped on a heap underflow (GRT-0183).
+- Gate-level runs of the routed netlists were made for the PE, the
+  register block, the command processor and the DMA only. The other units'
+  synthesized netlists pass the reset check from unknown state, and the
+  scratchpad's top-level gate build has not been run. The reference model takes only the
   8 by 8 array, so the reduced term encoder is checked in its own unit
   testbench, and the reduced post-processor only by the reset check,
   because its unit testbench's vectors are fixed at 8 channels.
