@@ -10,7 +10,7 @@ bmc: depth 16
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . wf_fifo.v wf_sram_dp_model.v wf_sram_dp.v wf_sram_fifo.v wf_dma_rd_route.v wf_dma_stop.v wf_dma_rd.v wf_dma_rd_props.sv wf_dma_rd_formal.sv --top wf_dma_rd_formal
+read_slang -DFORMAL -I . wf_fifo.v wf_sram_dp_model.v wf_sram_dp.v wf_sram_fifo.v wf_dma_rd_route.v wf_dma_stop.v wf_dma_rd.v wf_dma_stop_ref.sv wf_dma_rd_props.sv wf_dma_rd_formal.sv --top wf_dma_rd_formal
 prep -top wf_dma_rd_formal
 async2sync
 
@@ -24,5 +24,6 @@ async2sync
 ../../rtl/wf_dma_rd.v
 ../../rtl/include/wf_params.vh
 ../../rtl/include/wf_ctx.vh
+wf_dma_stop_ref.sv
 wf_dma_rd_props.sv
 wf_dma_rd_formal.sv

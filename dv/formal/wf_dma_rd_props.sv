@@ -40,27 +40,23 @@ module wf_dma_rd_props (
   end
 
   // Earliest error tag so far, and whether an address was presented last cycle
-  reg        props_stop_valid;
-  reg  [3:0] props_stop_tag;
-  reg        props_ar_seen;
-  wire [3:0] rd_gap = rd_err_tag - props_stop_tag;
-  wire       rd_first = rd_err && (!props_stop_valid || rd_gap[3]);
-  wire [3:0] pair_tag = rd_first ? rd_err_tag : props_stop_tag;
-  wire [3:0] wr_gap = wr_err_tag - pair_tag;
-  wire       wr_first = wr_err && (!(props_stop_valid || rd_err) || wr_gap[3]);
+  wire       props_stop_valid;
+  wire [3:0] props_stop_tag;
+  wire       props_ar_seen;
   wire [3:0] ar_gap = araddr[21:18] - props_stop_tag;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      props_stop_valid <= 1'b0;
-      props_stop_tag   <= 4'd0;
-      props_ar_seen    <= 1'b0;
-    end else begin
-      props_stop_valid <= props_stop_valid || rd_err || wr_err;
-      props_stop_tag   <= wr_first ? wr_err_tag : pair_tag;
-      props_ar_seen    <= arvalid;
-    end
-  end
+  wf_dma_stop_ref u_stop_ref (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_err    (rd_err),
+      .rd_err_tag(rd_err_tag),
+      .wr_err    (wr_err),
+      .wr_err_tag(wr_err_tag),
+      .addr_valid(arvalid),
+      .stop_valid(props_stop_valid),
+      .stop_tag  (props_stop_tag),
+      .addr_seen (props_ar_seen)
+  );
 
   // Follow one beat from the bus to its destination
   reg         props_tracking;

@@ -78,29 +78,25 @@ module wf_dma_wr_props (
   end
 
   // Earliest error tag so far, and whether an address was presented last cycle
-  reg        props_stop_valid;
-  reg  [3:0] props_stop_tag;
-  reg        props_aw_seen;
+  wire       props_stop_valid;
+  wire [3:0] props_stop_tag;
+  wire       props_aw_seen;
   wire       wr_err = b_fire && (bresp != 2'b00);
   wire [3:0] wr_err_tag = props_tag[props_b_ptr];
-  wire [3:0] rd_gap = rd_err_tag - props_stop_tag;
-  wire       rd_first = rd_err && (!props_stop_valid || rd_gap[3]);
-  wire [3:0] pair_tag = rd_first ? rd_err_tag : props_stop_tag;
-  wire [3:0] wr_gap = wr_err_tag - pair_tag;
-  wire       wr_first = wr_err && (!(props_stop_valid || rd_err) || wr_gap[3]);
   wire [3:0] aw_gap = awaddr[22:19] - props_stop_tag;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      props_stop_valid <= 1'b0;
-      props_stop_tag   <= 4'd0;
-      props_aw_seen    <= 1'b0;
-    end else begin
-      props_stop_valid <= props_stop_valid || rd_err || wr_err;
-      props_stop_tag   <= wr_first ? wr_err_tag : pair_tag;
-      props_aw_seen    <= awvalid;
-    end
-  end
+  wf_dma_stop_ref u_stop_ref (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_err    (rd_err),
+      .rd_err_tag(rd_err_tag),
+      .wr_err    (wr_err),
+      .wr_err_tag(wr_err_tag),
+      .addr_valid(awvalid),
+      .stop_valid(props_stop_valid),
+      .stop_tag  (props_stop_tag),
+      .addr_seen (props_aw_seen)
+  );
 
   // Tile number of the oldest burst without a response
   wire [7:0] oldest_num = props_num[props_b_ptr];
