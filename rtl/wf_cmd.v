@@ -231,6 +231,7 @@ module wf_cmd (
   wire [NPU_TAG_W-1:0] check_tag;
   wire check_pending;
   wire fetch_busy;
+  wire [NPU_TAG_W-1:0] retire_tag;
 
   wf_cmd_fetch u_fetch (
       .clk            (clk),
@@ -251,6 +252,7 @@ module wf_cmd (
       .desc_data      (dma_desc_data),
       .rd_err         (dma_rd_err),
       .rd_err_tag     (dma_rd_err_tag),
+      .retire_tag     (retire_tag),
       .out_valid      (layer_valid),
       .out_ready      (layer_ready),
       .out_ctx        (layer_ctx),
@@ -386,6 +388,7 @@ module wf_cmd (
       .stores_done         (stores_done),
       .job_done            (stat_job_done),
       .earlier_busy        (stat_earlier_busy),
+      .retire_tag          (retire_tag),
       .active              (stat_active),
       .slot_use            (cmd_act_slot_use),
       .wgt_use             (cmd_wgt_use)

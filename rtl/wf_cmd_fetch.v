@@ -19,6 +19,7 @@ module wf_cmd_fetch (
     desc_data,
     rd_err,
     rd_err_tag,
+    retire_tag,
     out_valid,
     out_ready,
     out_ctx,
@@ -45,6 +46,8 @@ module wf_cmd_fetch (
 
   localparam integer DESC_W = DESC_CFG_BEATS * AXI_DATA_W;
   localparam integer DESC_SHIFT = 6;
+  localparam [NPU_TAG_W-1:0] TAG_WINDOW = {1'b1, {(NPU_TAG_W - 1) {1'b0}}};
+  localparam [NPU_TAG_W-1:0] PEEK_WINDOW = {1'b0, {(NPU_TAG_W - 1) {1'b1}}};
 
   localparam [3:0] F_IDLE = 4'd0;
   localparam [3:0] F_REQ = 4'd1;
@@ -74,6 +77,7 @@ module wf_cmd_fetch (
   input wire [DESC_W-1:0] desc_data;
   input wire rd_err;
   input wire [NPU_TAG_W-1:0] rd_err_tag;
+  input wire [NPU_TAG_W-1:0] retire_tag;
   output reg out_valid;
   input wire out_ready;
   output reg [LCTX_W-1:0] out_ctx;
@@ -110,6 +114,8 @@ module wf_cmd_fetch (
   reg [LCTX_ST_H_W-1:0] prev_st_h;
   reg [LCTX_OUT_C_W-1:0] prev_out_c;
   reg [LTILE_SLOT_W-1:0] prev_out_a;
+  reg fetch_room;
+  reg peek_room;
 
   wire check_done;
   wire [7:0] check_code;
@@ -126,8 +132,25 @@ module wf_cmd_fetch (
 
   assign job_ready = (fetch_state == F_IDLE) && !halt && enable && job_valid;
 
+  // Keep every tag in flight within half the tag range of the oldest one
+  // Tags are ordered by the sign of their difference, which holds only while
+  // the layers from the oldest unretired one to the newest span at most 8 tags.
+  // The flags lag the tags by a cycle: fetch_tag is stable for a cycle before
+  // each read, and a late retire only delays the read.
+  wire [NPU_TAG_W-1:0] tags_ahead = fetch_tag - retire_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_room <= 1'b0;
+      peek_room  <= 1'b0;
+    end else begin
+      fetch_room <= (tags_ahead < TAG_WINDOW);
+      peek_room  <= (tags_ahead < PEEK_WINDOW);
+    end
+  end
+
   // Descriptor read request
-  assign rd_valid = (fetch_state == F_REQ) || is_peek;
+  assign rd_valid = ((fetch_state == F_REQ) && fetch_room) || (is_peek && peek_room);
   assign rd_cmd[RCMD_KIND_LSB+:RCMD_KIND_W] = RCMD_DESC;
   assign rd_cmd[RCMD_TAG_LSB+:RCMD_TAG_W] = is_peek ? peek_tag : fetch_tag;
   assign rd_cmd[RCMD_ADDR_LSB+:RCMD_ADDR_W] = fetch_desc_addr + (is_peek ? DESC_BYTES : 32'd0);
@@ -181,7 +204,7 @@ module wf_cmd_fetch (
         end
 
         F_REQ: begin
-          if (rd_ready) fetch_state <= F_WAIT;
+          if (tag_write) fetch_state <= F_WAIT;
         end
 
         F_WAIT: begin
@@ -194,7 +217,7 @@ module wf_cmd_fetch (
         end
 
         F_PEEK: begin
-          if (rd_ready) fetch_state <= F_PEEK_WAIT;
+          if (tag_write) fetch_state <= F_PEEK_WAIT;
         end
 
         // A failed look-ahead read leaves the producer with a plain layout

@@ -36,6 +36,7 @@ module wf_cmd_stat (
     stores_done,
     job_done,
     earlier_busy,
+    retire_tag,
     active,
     slot_use,
     wgt_use
@@ -90,6 +91,7 @@ module wf_cmd_stat (
   output reg [NUM_W-1:0] stores_done;
   output reg job_done;
   output wire earlier_busy;
+  output reg [NPU_TAG_W-1:0] retire_tag;
   output wire active;
   output wire [SPAD_ACT_SLOTS-1:0] slot_use;
   output wire wgt_use;
@@ -406,6 +408,15 @@ module wf_cmd_stat (
       status_cmd[WCMD_DATA_LSB+:WCMD_DATA_W] <= stq_data;
       status_last <= stq_last;
     end
+  end
+
+  // Advance past each layer whose record has its OKAY response
+  // Nothing retires once an error is recorded, so the failing layer stays inside
+  // the window of tags that the fetch may hand out until the drain clears it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retire_tag <= {NPU_TAG_W{1'b0}};
+    else if (clr) retire_tag <= {NPU_TAG_W{1'b0}};
+    else if (done_status && !dma_wr_done_err && !err_valid) retire_tag <= retire_tag + 1'b1;
   end
 
   // Layers and records still owed before the failing one
