@@ -70,6 +70,15 @@ group counts, a 4-bit layer tag). Every command that an engine receives
 carries the context of its own layer, because two layers are in flight near
 a layer boundary. No engine reads a shared "current layer" register.
 
+Tags are handed out in layer order and compared by the sign of their 4-bit
+difference, which orders two tags only while they lie fewer than 8 apart.
+The status path keeps the tag of the oldest layer whose status record has
+no OKAY response yet, and the descriptor fetch reads a descriptor only
+while its tag lies fewer than 8 ahead of that one. Every tag held anywhere
+in the block, including a recorded error tag, therefore lies within 8
+consecutive tags. Once an error is recorded no layer retires, so the
+failing layer stays inside that window until the drain clears the block.
+
 The derived values are:
 
 ============== ==============================================================

@@ -159,7 +159,11 @@ output of a discarded job from running before software has seen the error.
 A refused push leaves the queue unchanged.
 
 Jobs start in order while CTRL.ENABLE is set. The block works on at most
-two layers at a time, which may belong to two jobs. A job completes, and
+two layers at a time, which may belong to two jobs. Counting across jobs
+from the last reset, error drain or abort, the descriptor of a layer is read
+only while fewer than 8 earlier layers still wait for the OKAY response of
+their status record. This holds back descriptor reads only when write
+responses take longer than several layers' work. A job completes, and
 IRQ_STATUS.JOB is set and JOBS_DONE increments, when the status record of its
 last layer has an OKAY response and no error is recorded for that layer or
 any earlier layer. Status records are written in layer order and their
