@@ -548,7 +548,10 @@ the same cycle                     is judged against the queue after the start
 W1C and a new event on one bit     the bit stays set
 ABORT while idle                   IRQ_STATUS.ABORT is set within 8 cycles
 ABORT during an error drain        the drain completes as an abort (ABORT set,
-                                   ERROR not set)
+                                   ERROR not set). If the error is reported
+                                   within 3 cycles after the access phase of
+                                   the abort, ERROR stays set and the abort
+                                   follows (ABORT set).
 APB access during reset            held with PREADY low until the reset releases
 Another SoC master writes a map    the block reads whatever is in memory when
 the block is reading               its burst is served; no ordering is implied

@@ -192,7 +192,8 @@ holds 2 frames that have not started. Frames are numbered from 0 in the
 order they are accepted, modulo 2^32. A push is refused, and IRQ_STATUS.PUSH
 is set, when the queue is full, while an abort or error drain is under way,
 or while IRQ_STATUS.ERROR or IRQ_STATUS.ABORT is set. A refused push leaves
-the queue unchanged and takes no number.
+the queue unchanged and takes no number. A push acts 2 cycles after the
+access phase of its FRAME_PUSH write.
 
 Frames start in order while CTRL.ENABLE is set. One frame runs at a time.
 The descriptor of the frame at the head of the queue is read and checked
