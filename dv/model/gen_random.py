@@ -5,6 +5,8 @@ import argparse
 import os
 import re
 import sys
+from dataclasses import dataclass
+from typing import Callable
 
 import numpy as np
 
@@ -19,7 +21,7 @@ from wf_layer import (CODE_AXI_RD, CODE_AXI_WR, CODE_OK, OP_CONV, OP_DWCONV,  # 
                       OP_FC, SLOT_WORDS, WGT_SLOT_WORDS, Layer, check_layer, run_layer)
 from wf_schedule import build_schedule  # noqa: E402
 
-NAME = re.compile(r"^random_(err_)?(\d+)$")
+NAME = re.compile(r"^random_(err_|inflight_)?(\d+)$")
 CTRL_RUN_NO_PWR = CTRL_RUN & ~0x100
 LATENCIES = (1, 2, 8, 20, 40, 40, 80, 160)
 READY_PERCENT = (10, 30, 50, 80, 80, 95, 100)
@@ -29,16 +31,28 @@ MAX_CASE_STEPPING = 16000
 MAX_DRAWS = 400
 PUSH_CYCLES = 6
 
+# Many small layers in flight under slow write responses
+INFLIGHT_LATENCIES = (1, 2, 8, 20, 40)
+INFLIGHT_READY_PERCENT = (50, 80, 95, 100, 100)
+INFLIGHT_COUNTS = (1, 2, 4, 8, 12, 16, 20)
+INFLIGHT_MIN_LAYERS = 10
+INFLIGHT_CLEAN = 0.2
+INFLIGHT_KINDS = ("record", "record", "record", "store", "load", "load", "descriptor")
+INFLIGHT_SPAN = 8
+INFLIGHT_CASOUT = (0.6, 0.8, 0.9)
+INFLIGHT_MAX_STEPPING = 600
+INFLIGHT_MAX_JOB_STEPPING = 5000
+
 
 class Draw:
     """Random choices of one seed, with the case they build."""
 
-    def __init__(self, seed, name=None, stream=None):
+    def __init__(self, seed, name=None, stream=None, latencies=LATENCIES, ready=READY_PERCENT):
         self.seed = seed
         self.rng = np.random.default_rng(seed if stream is None else (stream, seed))
         rng = self.rng
-        self.latency = int(rng.choice(LATENCIES))
-        self.ready = int(rng.choice(READY_PERCENT))
+        self.latency = int(rng.choice(latencies))
+        self.ready = int(rng.choice(ready))
         self.pwr_en = rng.random() < 0.75
         self.case = Case(name or f"random_{seed}", seed,
                          Latencies(axi_latency=self.latency, ready_rate=self.ready / 100))
@@ -129,6 +143,60 @@ def draw_shape(d, op, casin_from=None):
     return layer
 
 
+def draw_small_shape(d, op, casin_from=None):
+    """Return a Layer of a tiny map with a 1x1 or 3x3 kernel, or None."""
+    layer = Layer(op=op)
+    layer.act16 = casin_from.out16 if casin_from is not None else d.chance(0.35)
+    layer.wgt16 = d.chance(0.35)
+    layer.out16 = d.chance(0.35)
+    layer.relu = d.chance(0.5)
+    if op == OP_FC:
+        layer.kh = layer.kw = 1
+        layer.padt = layer.padb = layer.padl = layer.padr = 0
+        layer.in_w = layer.in_h = 1
+        layer.in_c = d.between(1, 64)
+        layer.out_c = d.between(1, 16)
+        return layer
+    layer.stride2 = d.chance(0.2)
+    layer.kh = layer.kw = d.pick((1, 1, 3, 3, 3))
+    pad = 1 if layer.kh == 3 else 0
+    layer.padt, layer.padb, layer.padl, layer.padr = (
+        pad if d.chance(0.7) else 0 for _ in range(4))
+    if casin_from is not None:
+        layer.casin = True
+        layer.in_h, layer.in_w, layer.in_c = casin_from.st_h, casin_from.st_w, casin_from.out_c
+    else:
+        layer.in_h = d.between(1, 6)
+        layer.in_w = d.between(1, 8)
+        layer.in_c = d.pick((d.between(1, 8), d.between(1, 16)))
+    if op == OP_DWCONV:
+        layer.out_c = layer.in_c
+    else:
+        layer.out_c = d.pick((d.between(1, 8), d.between(1, 16)))
+    if layer.in_w + layer.padl + layer.padr < layer.kw:
+        return None
+    if layer.in_h + layer.padt + layer.padb < layer.kh:
+        return None
+    layer.pool = layer.out_w >= 2 and layer.out_h >= 2 and d.chance(0.2)
+    return layer
+
+
+@dataclass
+class Style:
+    """Layer shapes, operations and limits of one family of seeds."""
+
+    shape: Callable
+    ops: tuple
+    casout: float
+    max_stepping: int
+    max_job_stepping: int
+
+
+BROAD = Style(draw_shape, (OP_CONV, OP_CONV, OP_DWCONV, OP_FC), 0.3, MAX_STEPPING,
+              MAX_JOB_STEPPING)
+SMALL_OPS = (OP_CONV, OP_CONV, OP_CONV, OP_DWCONV, OP_DWCONV, OP_FC)
+
+
 def draw_operands(d, layer, inputs):
     zeros = d.pick((0.0, 0.0, 0.3, 0.7))
     if layer.op == OP_DWCONV:
@@ -165,18 +233,18 @@ def place(d, layer, inputs, source=None):
         layer.out_addr = d.alloc(8 * layer.st_h * layer.out_pitch)
 
 
-def draw_layer(d, first, last, previous, previous_outputs):
+def draw_layer(d, first, last, previous, previous_outputs, style=BROAD):
     """Draw one legal layer of a job; return (layer, inputs, chained) or None."""
     cascade = (previous is not None and previous.casout)
     chain = (previous is not None and not cascade and previous.op != OP_FC
              and previous.out_pix == previous.out_wpp and d.chance(0.5))
     if cascade:
         op = OP_CONV if d.chance(0.6) else OP_DWCONV
-        layer = draw_shape(d, op, casin_from=previous)
+        layer = style.shape(d, op, casin_from=previous)
         inputs = previous_outputs
     elif chain:
-        op = d.pick((OP_CONV, OP_CONV, OP_DWCONV, OP_FC))
-        layer = draw_shape(d, op)
+        op = d.pick(style.ops)
+        layer = style.shape(d, op)
         if layer is None:
             return None
         height, width, channels = previous_outputs.shape
@@ -193,8 +261,8 @@ def draw_layer(d, first, last, previous, previous_outputs):
         layer.pool = layer.pool and layer.out_w >= 2 and layer.out_h >= 2
         inputs = previous_outputs
     else:
-        op = d.pick((OP_CONV, OP_CONV, OP_DWCONV, OP_FC))
-        layer = draw_shape(d, op)
+        op = d.pick(style.ops)
+        layer = style.shape(d, op)
         if layer is None:
             return None
         shape = (layer.in_c,) if op == OP_FC else (layer.in_h, layer.in_w, layer.in_c)
@@ -205,7 +273,7 @@ def draw_layer(d, first, last, previous, previous_outputs):
         return None
 
     # Keep the output on chip for the next layer now and then
-    if not last and layer.op != OP_FC and d.chance(0.3):
+    if not last and layer.op != OP_FC and d.chance(style.casout):
         layer.casout = True
         layer.next_s2 = 0
     if layer.op != OP_FC and not draw_tiles(d, layer):
@@ -231,7 +299,7 @@ def cost(layer, inputs):
     return build_schedule(layer, inputs).stepping
 
 
-def draw_job(d, count):
+def draw_job(d, count, style=BROAD):
     """Draw a job of count layers that passes the descriptor check; return its layers."""
     for _ in range(MAX_DRAWS):
         saved = dict(d.case.memory), dict(d.case.state), d.case.next_free
@@ -239,14 +307,14 @@ def draw_job(d, count):
         for index in range(count):
             drawn = None
             for _ in range(MAX_DRAWS):
-                drawn = draw_layer(d, index == 0, index == count - 1, previous, outputs)
+                drawn = draw_layer(d, index == 0, index == count - 1, previous, outputs, style)
                 if drawn is None:
                     continue
                 layer, inputs, _ = drawn
                 if layer.casout and index + 1 < count:
                     layer.next_s2 = 0
                 stepping = cost(layer, inputs)
-                if stepping > MAX_STEPPING:
+                if stepping > style.max_stepping:
                     drawn = None
                     continue
                 break
@@ -259,7 +327,7 @@ def draw_job(d, count):
             outputs = run_layer(layer, inputs.reshape(1, 1, -1) if layer.op == OP_FC else
                                 inputs)
             previous = layer
-        if len(layers) == count and total <= MAX_JOB_STEPPING and legal(layers):
+        if len(layers) == count and total <= style.max_job_stepping and legal(layers):
             return layers
         d.case.memory, d.case.state, d.case.next_free = saved
     raise RuntimeError(f"seed {d.seed}: no legal job after {MAX_DRAWS} draws")
@@ -430,17 +498,190 @@ def error_case(seed):
     return c
 
 
+def write_delay(d):
+    return d.pick((d.between(200, 800), d.between(800, 2000), d.between(1500, 4000)))
+
+
+def failing_bursts(layers, index, desc):
+    """Return (label, kind, command, address, code) for the first burst of each transfer."""
+    layer = layers[index]
+    bursts = [("status record", "record", "wr_err_burst", desc + 32, CODE_AXI_WR),
+              ("weights", "load", "rd_err_burst", layer.w_addr, CODE_AXI_RD)]
+    if index == 0 or not layers[index - 1].casout:
+        bursts.append(("descriptor", "descriptor", "rd_err_burst", desc, CODE_AXI_RD))
+    if not layer.casin:
+        if layer.op == OP_FC:
+            bursts.append(("input vector", "load", "rd_err_burst", layer.in_addr, CODE_AXI_RD))
+        else:
+            for row in input_row(layer):
+                bursts.append((f"input row {row}", "load", "rd_err_burst",
+                               layer.in_addr + 8 * row * layer.in_pitch, CODE_AXI_RD))
+    if not layer.casout:
+        for row in range(layer.st_h):
+            bursts.append((f"output row {row}", "store", "wr_err_burst",
+                           layer.out_addr + 8 * row * layer.out_pitch, CODE_AXI_WR))
+    return bursts
+
+
+def pick_failing_burst(d, jobs, kind, crowded):
+    """Return (job, layer, burst) of a failing burst of a kind, on any layer that has one.
+
+    A crowded draw takes the layer with the most CASOUT layers among the next
+    INFLIGHT_SPAN layers for a status record, and among the previous ones otherwise.
+    """
+    places = [(number, n) for number, job in enumerate(jobs) for n in range(len(job["layers"]))]
+    bursts = [failing_bursts(jobs[number]["layers"], n, jobs[number]["desc_addr"] + 64 * n)
+              for number, n in places]
+    candidates = [p for p in range(len(places)) if any(b[1] == kind for b in bursts[p])]
+    candidates = candidates or list(range(len(places)))
+
+    # Cascaded layers complete quickly, so their records pile up while responses are slow
+    if crowded:
+        casout = [jobs[number]["layers"][n].casout for number, n in places]
+        if kind == "record":
+            scores = [sum(casout[p + 1:p + 1 + INFLIGHT_SPAN]) for p in candidates]
+        else:
+            scores = [sum(casout[max(0, p - INFLIGHT_SPAN):p]) for p in candidates]
+        candidates = [p for p, score in zip(candidates, scores) if score >= max(scores) - 1]
+    place = d.pick(candidates)
+    chosen = [b for b in bursts[place] if b[1] == kind] or bursts[place]
+    return places[place] + (d.pick(chosen),)
+
+
+def fail_layer(c, jobs, failing_job, index, code, record):
+    """Turn a case modelled without errors into one whose layer index of a job fails.
+
+    Jobs before the failing one complete. Layers before the failing layer keep their
+    outputs and records, and so does the output of a layer whose record fails, because
+    that record waits for every store response. The failing layer may write its map
+    otherwise, every later layer may write its map, and the record of every later layer
+    goes to the testbench, which judges it against the error response.
+    """
+    c.completed = jobs[:failing_job]
+    c.jobs_done = failing_job
+    c.err_info = code | index << 8 | jobs[failing_job]["number"] << 24
+    failing = jobs[failing_job]["records"][index]
+    c.layer_records.remove(failing)
+    if record:
+        desc = int(failing["desc"], 16)
+        c.may_write.append((desc + 32, desc + 64))
+    cut = [(job, n) for number, job in enumerate(jobs) for n in range(len(job["layers"]))
+           if (number, n) >= (failing_job, index)]
+    for position, (job, n) in enumerate(cut):
+        layer = job["layers"][n]
+        if position:
+            c.later_records.append(job["records"][n])
+        elif record:
+            continue
+        if layer.casout:
+            continue
+        lo, hi = layer.out_addr, layer.out_addr + 8 * layer.st_h * layer.out_pitch
+        c.may_write.append((lo, hi))
+        for word in [w for w in c.writes if lo <= 8 * w < hi]:
+            del c.writes[word]
+
+
+def inflight_case(seed):
+    """Build queued jobs of many small layers under slow write responses, most with one error."""
+    d = Draw(seed, name=f"random_inflight_{seed}", stream=2, latencies=INFLIGHT_LATENCIES,
+             ready=INFLIGHT_READY_PERCENT)
+    c = d.case
+    c.total_tolerance = None
+    delay = write_delay(d)
+    counts = [d.pick(INFLIGHT_COUNTS) for _ in range(d.pick((2, 3, 3, 4, 4)))]
+    while sum(counts) < INFLIGHT_MIN_LAYERS:
+        counts[d.between(0, len(counts) - 1)] += d.pick(INFLIGHT_COUNTS)
+    style = Style(draw_small_shape, SMALL_OPS, d.pick(INFLIGHT_CASOUT), INFLIGHT_MAX_STEPPING,
+                  INFLIGHT_MAX_JOB_STEPPING)
+    drawn = [draw_job(d, count, style) for count in counts]
+    jobs = [c.add_job(layers) for layers in drawn]
+    pauses = [d.between(1, 400) if d.chance(0.2) else 0 for _ in jobs]
+    for number, job in enumerate(jobs):
+        job["push_time"] = sum(pauses[1:number + 1]) + PUSH_CYCLES * number
+    c.finish()
+
+    # Pick the failing burst, mostly a status record with many later layers behind it
+    failure = None
+    if not d.chance(INFLIGHT_CLEAN):
+        kind = d.pick(INFLIGHT_KINDS)
+        failing_job, index, burst = pick_failing_burst(d, jobs, kind, d.chance(0.75))
+        label, kind, command, addr, code = burst
+        fail_layer(c, jobs, failing_job, index, code, kind == "record")
+        failure = (failing_job, index, label, command, addr)
+
+    # Vary the write delay while the jobs run now and then
+    changes = []
+    if d.chance(0.4):
+        changes = [(d.between(300, 4000), write_delay(d)) for _ in range(d.between(1, 2))]
+
+    c.notes.append(f"axi latency {d.latency}, ready {d.ready}%, "
+                   f"power control {'on' if d.pwr_en else 'off'}, "
+                   f"write responses {delay} cycles after the last beat")
+    if failure:
+        failing_job, index, label, command, _ = failure
+        c.notes.append(f"{command} on the {label} of layer {failing_job}.{index}")
+    else:
+        c.notes.append("no failing transfer")
+    c.notes.append("cycles are reported against the model, not judged")
+
+    # Push every job, some after a pause, with the error burst armed
+    c.script += [
+        f"axi {d.latency} {d.ready} {seed}",
+        "mem mem.hex",
+        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
+        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
+        f"wr_resp {delay}",
+    ]
+    if failure:
+        failing_job, index, label, command, addr = failure
+        c.line(f"# {command} on the {label} of layer {index} of job {failing_job}")
+        c.line(f"{command} {addr:x}")
+    for job, pause in zip(jobs, pauses):
+        if pause:
+            c.line(f"cycles {pause}")
+        c.push(job)
+    for wait, cycles in changes:
+        c.line(f"cycles {wait}")
+        c.line(f"wr_resp {cycles}")
+
+    # Wait for the end or the drain, then check which jobs completed
+    slowest = max([delay] + [cycles for _, cycles in changes])
+    layers = sum(len(layers) for layers in drawn)
+    budget = 4 * sum(r["total"] for r in c.layer_records) + 3 * slowest * layers + 40000
+    c.line(f"wait_idle {budget}")
+    if failure:
+        c.line(f"apb_rd {REG_IRQ_STATUS:03x} 2 6")
+        c.line(f"apb_rd {REG_ERR_INFO:03x} {c.err_info:x} ff00ffff")
+        c.line(f"apb_rd {REG_STATUS:03x} 4 77")
+    else:
+        c.line(f"apb_rd {REG_IRQ_STATUS:03x} 1 f")
+        c.line(f"apb_rd {REG_STATUS:03x} 0 77")
+    c.line(f"apb_rd {REG_JOBS_DONE:03x} {c.jobs_done:x} ffffffff")
+    c.line(f"apb_wr {REG_IRQ_STATUS:03x} f")
+    c.line("clear_err")
+    c.line("dump dump.hex")
+    c.line("end")
+    return c
+
+
 def main():
     parser = argparse.ArgumentParser(description="Generate constrained-random job cases")
     parser.add_argument("--out", required=True, help="folder for the cases")
     parser.add_argument("--describe", action="store_true", help="print every layer drawn")
     parser.add_argument("names", nargs="+",
-                        help="random_N or random_err_N names, or seeds of random_N")
+                        help="random_N, random_err_N or random_inflight_N names, "
+                             "or seeds of random_N")
     args = parser.parse_args()
     for name in args.names:
         match = NAME.match(name)
         seed = int(match.group(2)) if match else int(name)
-        c = error_case(seed) if match and match.group(1) else random_case(seed)
+        family = match.group(1) if match else None
+        if family == "err_":
+            c = error_case(seed)
+        elif family == "inflight_":
+            c = inflight_case(seed)
+        else:
+            c = random_case(seed)
         path = c.write(args.out)
         total = sum(r["total"] for r in c.layer_records)
         print(f"{c.name}: {len(c.jobs)} jobs, {len(c.layer_records)} layers, "
