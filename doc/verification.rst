@@ -737,6 +737,37 @@ response. The CI list runs seeds 6, 8 and 35, which queue three or four jobs
 under backpressure and fail weights, a store and an input row, and the
 regression list runs seeds 1 to 40.
 
+Seeds named ``random_inflight_N`` keep many layers in flight, so that the
+limit of 8 earlier layers waiting for their status records holds back
+descriptor reads. Each seed draws two to four jobs of 1 to 20 layers, at
+least 10 in all, on maps of up to 6 rows, 8 columns and 16 channels with 1x1
+and 3x3 kernels, INT8 and INT16 mixed and now and then a fully connected
+layer. CASOUT is drawn for 60% to 90% of the layers that may have it. The
+memory answers reads after 1 to 40 cycles, asserts its ready and valid flags
+50% to 100% of the time, and gives every write response 200 to 4,000 cycles
+after the burst's last beat. In 40% of the seeds the script changes that
+delay once or twice while the jobs run. A layer is taken only once the layer
+two before it has completed, so it is the records of cascaded layers, which
+complete without a store, that pile up behind a slow response. In seeds 1 to
+40, 31 seeds read a descriptor while 7 earlier layers waited for their
+records, the most the limit allows.
+
+One seed in five has no failing transfer, so the limit is also met by jobs
+that complete. The others give SLVERR to one burst of one layer: its status
+record (three draws in seven), its descriptor unless it follows a CASOUT
+layer, the first burst of a weight or input load, or the first burst of a
+stored row. Three times in four the layer is placed where the cascades are
+densest, in the 8 layers after it for a status record and in the 8 before it
+otherwise. The model runs every job as if nothing failed. The jobs before the
+failing one must complete, the layers before the failing layer must store
+their outputs and records, and so must the failing layer when only its record
+fails. Every later layer may write only its own map, and its record must be
+written in full if it was addressed before the error response and not at all
+otherwise, which the testbench judges. The CI list runs seeds 18, 23 and 39,
+which a design that let more than 8 layers into flight failed with an error
+drain that never ended, a completed job left uncounted, and store and record
+bursts after the error response. The regression list runs seeds 1 to 40.
+
 Power checks
 ~~~~~~~~~~~~
 
