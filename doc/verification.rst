@@ -558,6 +558,14 @@ rules of its memory and host models and the bound checkers.
   forgets its layers at reset and once a read of IRQ_STATUS shows ERROR or
   ABORT (or software clears either bit after an error response or an
   abort), because the block has then finished its drain.
+* A descriptor is read only while fewer than 8 earlier layers wait for the
+  OKAY response of their status record. At every descriptor read, the read
+  ahead of the next layer included, the error monitor counts the earlier
+  layers since the last reset, drain or abort whose descriptor it has seen
+  read and whose record had no OKAY response before the cycle in which
+  ARVALID rose. A count of 8 or more fails the run. Layers of a refused push
+  are never read and so are not counted. The monitor's closing line gives
+  the largest count seen.
 * A status record after the failing layer is written in full with OKAY
   responses if its address went out before the error response, and is
   otherwise not written. At the end of the drain the monitor requires the

@@ -39,6 +39,9 @@ module wf_tb_err_mon (
   localparam int DescriptorWords = 4;
   localparam int NoLayer = -1;
 
+  // A descriptor is read only while fewer earlier layers than this wait for their record's OKAY
+  localparam int WindowLayers = 8;
+
   // Match quality of a burst against a layer's regions
   localparam int MatchNone = 0;
   localparam int MatchOverlap = 1;
@@ -70,6 +73,7 @@ module wf_tb_err_mon (
     longint      record_presented;
     bit          record_answered;
     logic [1:0]  record_resp;
+    longint      record_okay;
   } layer_t;
 
   typedef struct {
@@ -107,6 +111,9 @@ module wf_tb_err_mon (
   longint error_responses = 0;
   int violations = 0;
   int drains = 0;
+  longint descriptor_reads = 0;
+  int most_waiting = 0;
+  int window_violations = 0;
 
   function automatic void report(input string text);
     error_count++;
@@ -139,6 +146,7 @@ module wf_tb_err_mon (
     layer.record_presented = -1;
     layer.record_answered = 0;
     layer.record_resp = 0;
+    layer.record_okay = -1;
 
     // Input map, read unless it comes from the scratchpad
     layer.has_input = !f.casin;
@@ -295,6 +303,39 @@ module wf_tb_err_mon (
     end
   endfunction
 
+  // Count the earlier fetched layers whose record had no OKAY response before a descriptor
+  // read was presented. Descriptors are read in layer order, so a layer never fetched belongs
+  // to a refused push and is left out.
+  function automatic void check_window(input logic [31:0] addr, input int serial,
+                                       input longint presented);
+    int waiting = 0;
+    int oldest = NoLayer;
+    for (int i = 0; i < serial - first_serial; i++) begin
+      if (layers[i].fetched && (layers[i].record_okay < 0 || layers[i].record_okay >= presented))
+      begin
+        waiting++;
+        if (oldest == NoLayer) oldest = first_serial + i;
+      end
+    end
+    descriptor_reads++;
+    if (waiting > most_waiting) most_waiting = waiting;
+    if (waiting >= WindowLayers) begin
+      window_violations++;
+      report($sformatf(
+             "descriptor read at %08h of %s presented at cycle %0d with %0d earlier layers waiting for the OKAY response of their status record, the oldest %s",
+             addr,
+             name(
+                 serial
+             ),
+             presented,
+             waiting,
+             name(
+                 oldest
+             )
+             ));
+    end
+  endfunction
+
   // Note an error response. Only an error of an earlier layer moves the failing point.
   function automatic void fault(input string channel, input int serial);
     error_responses++;
@@ -342,12 +383,16 @@ module wf_tb_err_mon (
 
   function automatic string summary();
     return $sformatf(
-        "%0d read and %0d write bursts attributed, %0d error responses, %0d drains, %0d bursts after an error response",
+        "%0d read and %0d write bursts attributed, %0d error responses, %0d drains, %0d bursts after an error response, %0d descriptor reads with at most %0d earlier layers waiting for their record, %0d of them with %0d or more",
         read_bursts,
         write_bursts,
         error_responses,
         drains,
-        violations
+        violations,
+        descriptor_reads,
+        most_waiting,
+        window_violations,
+        WindowLayers
     );
   endfunction
 
@@ -385,7 +430,8 @@ module wf_tb_err_mon (
         burst.presented = ar_waiting ? ar_since : cycle;
         burst.record = 0;
         burst.serial = fetch(araddr);
-        if (burst.serial == NoLayer) burst.serial = owner(0, araddr, arlen);
+        if (burst.serial != NoLayer) check_window(araddr, burst.serial, burst.presented);
+        else burst.serial = owner(0, araddr, arlen);
         if (burst.serial == NoLayer)
           report($sformatf("read burst at %08h len %0d belongs to no pushed layer", araddr, arlen));
         check_burst("AR", araddr, arlen, burst.serial, burst.presented);
@@ -420,6 +466,7 @@ module wf_tb_err_mon (
         if (head.record && head.serial >= first_serial) begin
           layers[head.serial-first_serial].record_answered = 1;
           layers[head.serial-first_serial].record_resp = bresp;
+          if (bresp == 2'b00) layers[head.serial-first_serial].record_okay = cycle;
         end
         if (bresp != 2'b00) fault("write", head.serial);
       end
