@@ -429,8 +429,8 @@ Command                      Action
 ``rd_err``, ``wr_err``       give SLVERR to reads or writes in ``[lo, hi)``
 ``rd_err_burst <a>``         give SLVERR to every beat of the next read burst
                              that starts at address a
-``wr_err_burst <a>``         give SLVERR to the next write burst that starts
-                             at address a
+``wr_err_burst <a> [r]``     give SLVERR, or the response r, to the next
+                             write burst that starts at address a
 ``wr_resp <n>``              give each write response n cycles after the
                              burst's last beat (0 returns to the latency
                              counted from its address)

@@ -59,6 +59,7 @@ module wf_tb_axi_mem (
     logic [3:0]  id;
     longint      due;
     bit          fail;
+    logic [1:0]  resp;
   } burst_t;
 
   typedef struct {
@@ -83,6 +84,7 @@ module wf_tb_axi_mem (
   range_t wr_err[$];
   logic [31:0] rd_err_burst[$];
   logic [31:0] wr_err_burst[$];
+  logic [1:0] wr_err_resp[$];
   int write_delay = 0;
   int error_count = 0;
   string first_error = "";
@@ -180,8 +182,9 @@ module wf_tb_axi_mem (
     rd_err_burst.push_back(addr);
   endfunction
 
-  function automatic void add_wr_err_burst(input logic [31:0] addr);
+  function automatic void add_wr_err_burst(input logic [31:0] addr, input logic [1:0] resp);
     wr_err_burst.push_back(addr);
+    wr_err_resp.push_back(resp);
   endfunction
 
   // Take a burst address off a list, giving whether it was there
@@ -195,6 +198,20 @@ module wf_tb_axi_mem (
     return 0;
   endfunction
 
+  // Take a write burst address off its list, giving the response it gets, or OKAY
+  function automatic logic [1:0] take_write(input logic [31:0] addr);
+    logic [1:0] resp;
+    foreach (wr_err_burst[i]) begin
+      if (wr_err_burst[i] == addr) begin
+        resp = wr_err_resp[i];
+        wr_err_burst.delete(i);
+        wr_err_resp.delete(i);
+        return resp;
+      end
+    end
+    return RespOkay;
+  endfunction
+
   // Give each write response a fixed number of cycles after the burst's last beat, or with 0
   // the read latency after its address
   function automatic void set_write_delay(input int cycles);
@@ -206,6 +223,7 @@ module wf_tb_axi_mem (
     wr_err.delete();
     rd_err_burst.delete();
     wr_err_burst.delete();
+    wr_err_resp.delete();
   endfunction
 
   // Load a $readmemh-style image of 64-bit words
@@ -354,7 +372,8 @@ module wf_tb_axi_mem (
       if (arvalid && arready) begin
         check_request("AR", arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot);
         check_read_order(araddr, arlen);
-        ar_q.push_back('{araddr, arlen, arid, cycle + latency, take(rd_err_burst, araddr)});
+        ar_q.push_back('{araddr, arlen, arid, cycle + latency, take(rd_err_burst, araddr),
+                         RespSlverr});
         read_beats_open += arlen + 1;
         if (ar_q.size() > MaxReadBursts)
           report($sformatf("%0d read bursts outstanding", ar_q.size()));
@@ -389,8 +408,10 @@ module wf_tb_axi_mem (
 
       // Accept write address and data
       if (awvalid && awready) begin
+        logic [1:0] fail_resp;
         check_request("AW", awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot);
-        aw_q.push_back('{awaddr, awlen, awid, cycle + latency, take(wr_err_burst, awaddr)});
+        fail_resp = take_write(awaddr);
+        aw_q.push_back('{awaddr, awlen, awid, cycle + latency, fail_resp != RespOkay, fail_resp});
         writes_open++;
         if (writes_open > MaxWriteBursts)
           report($sformatf("%0d write bursts outstanding", writes_open));
@@ -405,7 +426,7 @@ module wf_tb_axi_mem (
         burst_t head;
         logic [1:0] resp;
         head = aw_q.pop_front();
-        resp = head.fail ? RespSlverr : RespOkay;
+        resp = head.fail ? head.resp : RespOkay;
         for (int i = 0; i <= int'(head.len); i++) begin
           if (hits(wr_err, head.addr + 32'(i) * 8)) resp = RespSlverr;
         end

@@ -417,7 +417,8 @@ module wf_tb_script (
       "rd_err": tb_top.u_mem.add_rd_err(hex(words[1]), hex(words[2]));
       "wr_err": tb_top.u_mem.add_wr_err(hex(words[1]), hex(words[2]));
       "rd_err_burst": tb_top.u_mem.add_rd_err_burst(hex(words[1]));
-      "wr_err_burst": tb_top.u_mem.add_wr_err_burst(hex(words[1]));
+      "wr_err_burst":
+      tb_top.u_mem.add_wr_err_burst(hex(words[1]), count > 2 ? 2'(hex(words[2])) : 2'b10);
       "wr_resp": tb_top.u_mem.set_write_delay(dec(words[1]));
       "clear_err": tb_top.u_mem.clear_err();
       "radar": tb_top.u_radar.start(hex(words[1]), dec(words[2]), dec(words[3]), dec(words[4]));
