@@ -680,6 +680,14 @@ wr_err_store_stop            SLVERR on the first store burst of layer 1,
 rd_err_store_stop            SLVERR on the input load of row tile 2 of layer
                              1 while the store of row tile 0 waits for its
                              rows
+inflight_ok_12               12 cascaded layers whose records wait for their
+                             responses, so layer 8 is read only after the
+                             response to the record of layer 0
+inflight_err_12              the same job with SLVERR on the record of
+                             layer 0
+inflight_err_hang            three jobs, then DECERR on the record of layer
+                             2 of a 14-layer cascade of changing shapes,
+                             with one more job queued
 ============================ ==============================================
 
 The three ``_stop`` cases run one job of two 3x3 convolutions with padding
@@ -691,6 +699,20 @@ with every ready and valid flag high and gives each write response 150
 cycles after the burst's last beat, so layer 0 is still storing when layer
 1 loads its weights ahead. Layer 0 must complete with its output and record
 exact, its job must not complete, and ERR_INFO must name layer 1.
+
+The three ``inflight_`` cases use the same memory but give each write
+response 1,200 cycles after the last beat (820 in ``inflight_err_hang``), so
+the records of 8 layers wait for their responses while later descriptors are
+due. ``inflight_ok_12`` and ``inflight_err_12`` run one job of twelve 1x1
+INT8 convolutions on a 2x2x8 map, T 2 and TG 1, in which only the last layer
+stores its map. Layer 0 reads its input from memory, and every later layer
+takes its input from the slot of the layer before, alternating between
+slots 1 and 2. ``inflight_err_12`` expects ERR_INFO ``0x0000_0002``,
+IRQ_STATUS.ERROR alone, JOBS_DONE 0, the records of layers 1 to 7 written,
+none of layers 8 to 11 and no output. ``inflight_err_hang`` runs three short
+jobs one after the other and then queues the 14-layer job and one more. The
+earlier jobs must complete, ERR_INFO must name layer 2 of the fourth job,
+and the queued job must be discarded.
 
 Random jobs
 ~~~~~~~~~~~

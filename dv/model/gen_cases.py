@@ -891,6 +891,194 @@ def rd_err_store_stop():
     return stop_case(c, job, "rd_err_burst", second.in_addr + 8 * row * second.in_pitch, 0x01, 1)
 
 
+# Layers in flight behind slow status record responses
+
+INFLIGHT_LATENCIES = Latencies(axi_latency=2, ready_rate=1.0)
+INFLIGHT_WRITE_DELAY = 1200
+HANG_WRITE_DELAY = 820
+LAYER_WINDOW = 8
+RECORD_OFFSET = 0x20
+RECORD_BEATS = 4
+RESP_DECERR = 3
+
+
+def inflight_chain(c, count):
+    """Return 1x1 INT8 layers on a 2x2x8 map, cascaded through slots 1 and 2."""
+    layer = make_layer(c, 2, 2, 8, 8, k=1, pad=0, t=2, tg=1, dbl=False, casout=True)
+    layer.in_a, layer.out_a = 0, 1
+    layers = [layer]
+    inputs = read_back(c, layer)
+    for index in range(1, count):
+        inputs = chain_inputs(layer, inputs)
+        layer = make_layer(c, 2, 2, 8, 8, k=1, pad=0, t=2, tg=1, dbl=False, inputs=inputs,
+                           place_input=False, casin=True, casout=index + 1 < count)
+        layer.in_a, layer.out_a = layers[-1].out_a, 2 if index & 1 else 1
+        layers.append(layer)
+    return layers
+
+
+def shaped_chain(c, height, width, channels, shapes):
+    """Return cascaded layers that start from a map in memory and change its shape.
+
+    Each shape is (op, kernel, stride, filters, options). The layers alternate their output
+    between slots 1 and 2, and only the last one stores its map.
+    """
+    inputs = random_values(c.rng, (height, width, channels), False)
+    layers = []
+    act16 = False
+    for index, (op, k, stride, filters, options) in enumerate(shapes):
+        last = index + 1 == len(shapes)
+        layer = make_layer(c, height, width, channels, filters, op=op, k=k, stride=stride,
+                           act16=act16, inputs=inputs, place_input=index == 0, dbl=False,
+                           casin=index > 0, casout=not last, **options)
+        layer.t = layer.out_h + (layer.out_h & 1)
+        layer.in_a = layers[-1].out_a if layers else 0
+        layer.out_a = 2 if index & 1 else 1
+        layers.append(layer)
+        inputs = chain_inputs(layer, inputs)
+        height, width, channels = inputs.shape
+        act16 = layer.out16
+    return layers
+
+
+def drop_writes(c, layer):
+    """Remove the expected output words of a layer that must never be fetched."""
+    lo = layer.out_addr >> 3
+    hi = lo + layer.st_h * layer.out_pitch
+    dropped = [word for word in c.writes if lo <= word < hi]
+    for word in dropped:
+        del c.writes[word]
+    return len(dropped)
+
+
+def record_times(c, job):
+    """Return the model's status record address cycle of every layer of a job run alone."""
+    jobs = [{"desc_addr": job["desc_addr"], "layers": job["layers"],
+             "schedules": job["schedules"]}]
+    results = JobModel(jobs, c.lat).run()
+    return [r.completion + (c.lat.cascade_status if layer.casout else c.lat.status_address)
+            for layer, r in zip(job["layers"], results)]
+
+
+def inflight_fail(c, job, index, delay):
+    """Expect layer index of a job to fail on its record, with no later job completing."""
+    c.total_tolerance = None
+    c.notes.append(f"write responses come {delay} cycles after the last beat, outside the "
+                   "cycle model, so TOTAL is reported only")
+    c.completed = [done for done in c.completed if done is not job]
+    c.jobs_done = len(c.completed)
+    c.err_info = 0x02 | index << 8 | job["number"] << 24
+    c.later_records += job["records"][index + 1:]
+
+
+def check_records(c, job, written):
+    """Check the STEPS word of every record after the failing layer, written or still 0."""
+    mask = 0xFFFFFFFF00000000
+    for index, record in enumerate(job["records"]):
+        if index in written:
+            c.line(f"mem_rd {job['desc_addr'] + 64 * index + 0x30:x} "
+                   f"{record['steps'] << 32:x} {mask:x}")
+        elif index > max(written):
+            c.line(f"mem_rd {job['desc_addr'] + 64 * index + 0x30:x} 0 {mask:x}")
+
+
+@case("inflight_err_12")
+def inflight_err_12():
+    c = Case("inflight_err_12", 153, INFLIGHT_LATENCIES)
+
+    # Records of layers 0 to 7 wait for their responses, so layer 8 is never fetched
+    layers = inflight_chain(c, 12)
+    job = c.add_job(layers)
+    c.finish()
+    inflight_fail(c, job, 0, INFLIGHT_WRITE_DELAY)
+    assert drop_writes(c, layers[-1]) == 4
+
+    c.standard_start(axi_seed=c.seed, latency=INFLIGHT_LATENCIES.axi_latency, ready=100)
+    c.line(f"wr_resp {INFLIGHT_WRITE_DELAY}")
+    c.line(f"wr_err_burst {job['desc_addr'] + RECORD_OFFSET:x}")
+    c.push(job)
+    c.wait_irq(0x2, err_info=c.err_info)
+    c.line("# records of layers 1 to 7 written, none of layers 8 to 11")
+    check_records(c, job, range(1, LAYER_WINDOW))
+    c.finish_script(jobs_done=0)
+    return c
+
+
+@case("inflight_ok_12")
+def inflight_ok_12():
+    c = Case("inflight_ok_12", 154, INFLIGHT_LATENCIES)
+
+    # Check that the window binds. Without it the model addresses the record of layer 7,
+    # whose check needs the descriptor of layer 8, before the response to that of layer 0.
+    layers = inflight_chain(c, 12)
+    job = c.add_job(layers)
+    c.finish()
+    records = record_times(c, job)
+    assert records[LAYER_WINDOW - 1] < records[0] + RECORD_BEATS + INFLIGHT_WRITE_DELAY
+    c.total_tolerance = None
+    c.notes.append(f"write responses come {INFLIGHT_WRITE_DELAY} cycles after the last beat, "
+                   "outside the cycle model, so TOTAL is reported only")
+    c.standard_start(axi_seed=c.seed, latency=INFLIGHT_LATENCIES.axi_latency, ready=100)
+    c.line(f"wr_resp {INFLIGHT_WRITE_DELAY}")
+    c.push(job)
+    c.wait_irq(0x1, err_info=0)
+    c.finish_script(jobs_done=1)
+    return c
+
+
+HANG_SHAPES = [
+    (OP_CONV, 1, 1, 8, {}),
+    (OP_DWCONV, 1, 1, 8, {"relu": True}),
+    (OP_CONV, 1, 1, 16, {}),
+    (OP_CONV, 1, 1, 8, {"out16": True}),
+    (OP_CONV, 1, 1, 8, {"relu": True}),
+    (OP_CONV, 1, 2, 8, {}),
+    (OP_CONV, 3, 1, 16, {}),
+    (OP_DWCONV, 1, 1, 16, {}),
+    (OP_CONV, 1, 1, 8, {"out16": True}),
+    (OP_CONV, 3, 1, 8, {}),
+    (OP_CONV, 1, 1, 8, {"relu": True}),
+    (OP_CONV, 1, 1, 8, {"relu": True}),
+    (OP_CONV, 1, 1, 16, {}),
+    (OP_CONV, 1, 1, 8, {}),
+]
+
+
+@case("inflight_err_hang")
+def inflight_err_hang():
+    c = Case("inflight_err_hang", 155, INFLIGHT_LATENCIES)
+
+    # Run three short jobs, then queue the 14-layer job and one more behind it
+    first = make_layer(c, 6, 6, 8, 8, t=6)
+    second = make_layer(c, 4, 4, 8, 8, k=1, pad=0)
+    third, _ = next_layer(c, second, read_back(c, second), 8, k=1, pad=0)
+    third.in_a, third.in_b, third.out_a, third.out_b = 1, 0, 3, 2
+    earlier = [c.add_job([first]), c.add_job([second, third]), c.add_job(inflight_chain(c, 3))]
+    layers = shaped_chain(c, 2, 3, 8, HANG_SHAPES)
+    failing = c.add_job(layers)
+    later = c.add_job([make_layer(c, 4, 4, 8, 8, k=1, pad=0)], run=False)
+    c.finish()
+    inflight_fail(c, failing, 2, HANG_WRITE_DELAY)
+    assert drop_writes(c, layers[-1]) > 0
+    assert c.jobs_done == len(earlier)
+
+    c.standard_start(axi_seed=c.seed, latency=INFLIGHT_LATENCIES.axi_latency, ready=100)
+    c.line(f"wr_resp {HANG_WRITE_DELAY}")
+    for job in earlier:
+        c.push(job)
+        c.wait_irq(0x1, err_info=0)
+
+    # Interrupt on ERROR only, so that a lost error runs into the time limit
+    c.line(f"apb_wr {REG_IRQ_ENABLE:03x} 2")
+    c.line(f"wr_err_burst {failing['desc_addr'] + 2 * 64 + RECORD_OFFSET:x} {RESP_DECERR:x}")
+    c.push(failing)
+    c.push(later)
+    c.wait_irq(0x2, err_info=c.err_info, budget=200000)
+    c.line(f"apb_rd {REG_STATUS:03x} 0 77")
+    c.finish_script()
+    return c
+
+
 @case("push_refused")
 def push_refused():
     c = Case("push_refused", 143)
