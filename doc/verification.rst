@@ -708,8 +708,10 @@ INT8 convolutions on a 2x2x8 map, T 2 and TG 1, in which only the last layer
 stores its map. Layer 0 reads its input from memory, and every later layer
 takes its input from the slot of the layer before, alternating between
 slots 1 and 2. ``inflight_err_12`` expects ERR_INFO ``0x0000_0002``,
-IRQ_STATUS.ERROR alone, JOBS_DONE 0, the records of layers 1 to 7 written,
-none of layers 8 to 11 and no output. ``inflight_err_hang`` runs three short
+IRQ_STATUS.ERROR alone, JOBS_DONE 0, the records of layers 1 to 6 written,
+none of layers 7 to 11 and no output. Layer 7 never runs, because its check
+needs the descriptor of layer 8, which waits for the OKAY response to the
+record of layer 0. ``inflight_err_hang`` runs three short
 jobs one after the other and then queues the 14-layer job and one more. The
 earlier jobs must complete, ERR_INFO must name layer 2 of the fourth job,
 and the queued job must be discarded.

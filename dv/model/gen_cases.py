@@ -986,7 +986,8 @@ def check_records(c, job, written):
 def inflight_err_12():
     c = Case("inflight_err_12", 153, INFLIGHT_LATENCIES)
 
-    # Records of layers 0 to 7 wait for their responses, so layer 8 is never fetched
+    # Records of layers 0 to 6 wait for their responses. Layer 7's check needs the
+    # descriptor of layer 8, which waits for the OKAY response to layer 0's record.
     layers = inflight_chain(c, 12)
     job = c.add_job(layers)
     c.finish()
@@ -998,8 +999,8 @@ def inflight_err_12():
     c.line(f"wr_err_burst {job['desc_addr'] + RECORD_OFFSET:x}")
     c.push(job)
     c.wait_irq(0x2, err_info=c.err_info)
-    c.line("# records of layers 1 to 7 written, none of layers 8 to 11")
-    check_records(c, job, range(1, LAYER_WINDOW))
+    c.line("# records of layers 1 to 6 written, none of layers 7 to 11")
+    check_records(c, job, range(1, LAYER_WINDOW - 1))
     c.finish_script(jobs_done=0)
     return c
 
