@@ -429,8 +429,8 @@ Command                      Action
 ``rd_err``, ``wr_err``       give SLVERR to reads or writes in ``[lo, hi)``
 ``rd_err_burst <a>``         give SLVERR to every beat of the next read burst
                              that starts at address a
-``wr_err_burst <a>``         give SLVERR to the next write burst that starts
-                             at address a
+``wr_err_burst <a> [r]``     give SLVERR, or the response r, to the next
+                             write burst that starts at address a
 ``wr_resp <n>``              give each write response n cycles after the
                              burst's last beat (0 returns to the latency
                              counted from its address)
@@ -558,6 +558,14 @@ rules of its memory and host models and the bound checkers.
   forgets its layers at reset and once a read of IRQ_STATUS shows ERROR or
   ABORT (or software clears either bit after an error response or an
   abort), because the block has then finished its drain.
+* A descriptor is read only while fewer than 8 earlier layers wait for the
+  OKAY response of their status record. At every descriptor read, the read
+  ahead of the next layer included, the error monitor counts the earlier
+  layers since the last reset, drain or abort whose descriptor it has seen
+  read and whose record had no OKAY response before the cycle in which
+  ARVALID rose. A count of 8 or more fails the run. Layers of a refused push
+  are never read and so are not counted. The monitor's closing line gives
+  the largest count seen.
 * A status record after the failing layer is written in full with OKAY
   responses if its address went out before the error response, and is
   otherwise not written. At the end of the drain the monitor requires the
@@ -672,6 +680,14 @@ wr_err_store_stop            SLVERR on the first store burst of layer 1,
 rd_err_store_stop            SLVERR on the input load of row tile 2 of layer
                              1 while the store of row tile 0 waits for its
                              rows
+inflight_ok_12               12 cascaded layers whose records wait for their
+                             responses, so layer 8 is read only after the
+                             response to the record of layer 0
+inflight_err_12              the same job with SLVERR on the record of
+                             layer 0
+inflight_err_hang            three jobs, then DECERR on the record of layer
+                             2 of a 14-layer cascade of changing shapes,
+                             with one more job queued
 ============================ ==============================================
 
 The three ``_stop`` cases run one job of two 3x3 convolutions with padding
@@ -683,6 +699,22 @@ with every ready and valid flag high and gives each write response 150
 cycles after the burst's last beat, so layer 0 is still storing when layer
 1 loads its weights ahead. Layer 0 must complete with its output and record
 exact, its job must not complete, and ERR_INFO must name layer 1.
+
+The three ``inflight_`` cases use the same memory but give each write
+response 1,200 cycles after the last beat (820 in ``inflight_err_hang``), so
+the records of 8 layers wait for their responses while later descriptors are
+due. ``inflight_ok_12`` and ``inflight_err_12`` run one job of twelve 1x1
+INT8 convolutions on a 2x2x8 map, T 2 and TG 1, in which only the last layer
+stores its map. Layer 0 reads its input from memory, and every later layer
+takes its input from the slot of the layer before, alternating between
+slots 1 and 2. ``inflight_err_12`` expects ERR_INFO ``0x0000_0002``,
+IRQ_STATUS.ERROR alone, JOBS_DONE 0, the records of layers 1 to 6 written,
+none of layers 7 to 11 and no output. Layer 7 never runs, because its check
+needs the descriptor of layer 8, which waits for the OKAY response to the
+record of layer 0. ``inflight_err_hang`` runs three short
+jobs one after the other and then queues the 14-layer job and one more. The
+earlier jobs must complete, ERR_INFO must name layer 2 of the fourth job,
+and the queued job must be discarded.
 
 Random jobs
 ~~~~~~~~~~~
