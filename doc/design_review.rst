@@ -7,7 +7,9 @@ that could be shown. A second reading of the plan added cases S1 to S4. The
 change that overlaps loads with compute and queues the status records was
 reviewed in the same way before it was built (cases P1 to P5). The code
 review before release added cases C1 to C5, and a later reading of the RTL
-against the specification added C6 and C7. The table keeps each failing
+against the specification added C6 and C7. C8 came from a failing job with
+many layers in flight, and the review of its fix, which limits the layers
+in flight, added C9. The table keeps each failing
 case, its severity, the fix now in the design, and the test or run that
 covers it.
 
@@ -267,6 +269,31 @@ covers it.
        ``rd_err_store_stop``, ``random_err_*`` with the error monitor of the
        top-level testbench; ``unit-dma``; proofs ``wf_dma_rd`` and
        ``wf_dma_wr``
+   * - C8
+     - A job of 12 cascaded 1x1 layers, with write responses 1,200 cycles
+       after the last beat and SLVERR on layer 0's status record, still
+       addressed layer 11's stores and the records of layers 8 to 11 after
+       the error response, and JOBS_DONE counted the job. With 14 layers and
+       DECERR on layer 2's record the drain never ended. Layer tags are
+       ordered by the sign of their 4-bit difference, and 8 or more layers
+       were in flight, so a later layer was taken as an earlier one.
+     - High
+     - A descriptor is read only while fewer than 8 earlier layers wait for
+       the OKAY response of their status record, and nothing retires once an
+       error is recorded, so every tag in use lies within 8 consecutive
+       tags.
+     - ``inflight_ok_12``, ``inflight_err_12``, ``inflight_err_hang``,
+       ``random_inflight_*`` with the window check of the error monitor;
+       ``unit-cmd``; tag window assertions of ``wf_cmd_chk``
+   * - C9
+     - A 4-layer cascade whose look-ahead read of layer 1's descriptor gets
+       SLVERR keeps layer 0's output slot powered for layer 1, which never
+       starts, until the drain clears the block. The bank-sleep checker
+       stops the run.
+     - Low
+     - None yet. The macros stay awake only until the drain ends and no data
+       is affected. Listed in the known issues.
+     - ``peek_err_cascade`` (regression list, fails)
 
 Radar chain
 -----------
