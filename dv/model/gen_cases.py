@@ -1080,6 +1080,34 @@ def inflight_err_hang():
     return c
 
 
+@case("peek_err_cascade")
+def peek_err_cascade():
+    c = Case("peek_err_cascade", 156)
+
+    # Fail the descriptor of layer 1, which layer 0 reads ahead for its own check. Every
+    # layer has stride 1, so layer 0 has the same layout whether or not that read succeeds.
+    layers = inflight_chain(c, 4)
+    failing = c.add_job(layers, axi_error=(1, 0x01))
+    error = c.err_info
+    assert failing["codes"] == [0, 0x01] and error >> 8 & 0xFF == 1
+    fresh = c.add_job(inflight_chain(c, 4), phase=1)
+    c.finish()
+    desc = failing["desc_addr"] + 64
+
+    c.standard_start(axi_seed=c.seed)
+    c.line(f"rd_err {desc:x} {desc + 32:x}")
+    c.push(failing)
+    c.wait_irq(0x2, err_info=error)
+    c.line(f"apb_rd {REG_STATUS:03x} 0 77")
+    c.line("clear_err")
+
+    # Run the same chain on the same slots after the drain
+    c.push(fresh)
+    c.wait_irq(0x1)
+    c.finish_script()
+    return c
+
+
 @case("push_refused")
 def push_refused():
     c = Case("push_refused", 143)
