@@ -688,6 +688,9 @@ inflight_err_12              the same job with SLVERR on the record of
 inflight_err_hang            three jobs, then DECERR on the record of layer
                              2 of a 14-layer cascade of changing shapes,
                              with one more job queued
+peek_err_cascade             SLVERR on the descriptor of layer 1 of a
+                             four-layer cascade, which layer 0 reads ahead,
+                             then the same chain again (known failure)
 ============================ ==============================================
 
 The three ``_stop`` cases run one job of two 3x3 convolutions with padding
@@ -715,6 +718,19 @@ record of layer 0. ``inflight_err_hang`` runs three short
 jobs one after the other and then queues the 14-layer job and one more. The
 earlier jobs must complete, ERR_INFO must name layer 2 of the fourth job,
 and the queued job must be discarded.
+
+``peek_err_cascade`` runs four of the same cascaded 1x1 layers on the
+standard memory (``axi 40 80``) and gives SLVERR to the 32 bytes of the
+descriptor of layer 1, which layer 0 reads ahead for its own check. Layer 0
+must complete with its status record, ERR_INFO must give code 0x01 for layer
+1 of job 0, IRQ_STATUS.ERROR must be set alone with STATUS idle, and the same
+chain pushed on the same slots after IRQ_STATUS is cleared must complete.
+The case fails on a known issue. The block keeps slot 1, the output slot of
+layer 0, in use for layer 1 until the error drain ends, although layer 1
+never starts, so the bank sleep checker stops the run 4 cycles after the
+status record of layer 0 is addressed. If you raise the error limit with the
+plusarg ``+verilator+error+limit+100``, the rest of the run passes the
+testbench and the checker.
 
 Random jobs
 ~~~~~~~~~~~
