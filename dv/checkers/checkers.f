@@ -16,4 +16,5 @@ dv/checkers/wf_pwr_chk.sv
 dv/checkers/wf_dma_rd_chk.sv
 dv/checkers/wf_dma_wr_chk.sv
 dv/checkers/wf_cmd_fence_chk.sv
+dv/checkers/wf_cmd_window_chk.sv
 dv/checkers/wf_dma_wr_seq_chk.sv

@@ -3,7 +3,8 @@
 module wf_cmd_chk #(
     parameter int RCMD_BITS = 1,
     parameter int WCMD_BITS = 1,
-    parameter int CCMD_BITS = 1
+    parameter int CCMD_BITS = 1,
+    parameter int TAG_BITS  = 4
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -42,7 +43,14 @@ module wf_cmd_chk #(
     input logic                 dma_wr_done_status,
     input logic                 cmd_ev_job_done,
     input logic                 cmd_ev_error,
-    input logic                 cmd_ev_abort_done
+    input logic                 cmd_ev_abort_done,
+    input logic [ TAG_BITS-1:0] rd_tag,
+    input logic [ TAG_BITS-1:0] wr_tag,
+    input logic [ TAG_BITS-1:0] st_tag,
+    input logic [ TAG_BITS-1:0] dma_wr_done_tag,
+    input logic [ TAG_BITS-1:0] retire_tag,
+    input logic                 err_valid,
+    input logic [ TAG_BITS-1:0] err_tag
 );
 
   localparam logic [2:0] QUEUE_DEPTH = 3'd4;
@@ -158,6 +166,42 @@ module wf_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cmd_clear |=> !cmd_clear)
   else $error("cmd_clear longer than one cycle");
 
+  // Tag window: tags are ordered by the sign of their difference, so every tag
+  // in use must lie at most 7 ahead of the oldest layer without its OKAY record
+  function automatic logic in_window(input logic [TAG_BITS-1:0] tag,
+                                     input logic [TAG_BITS-1:0] oldest);
+    logic [TAG_BITS-1:0] ahead;
+    ahead = tag - oldest;
+    return !ahead[TAG_BITS-1];
+  endfunction
+
+  a_rd_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_rd_valid && dma_rd_ready |-> in_window(rd_tag, retire_tag))
+  else $error("read command of tag %0d outside the window from tag %0d", rd_tag, retire_tag);
+
+  a_wr_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_wr_valid && dma_wr_ready |-> in_window(wr_tag, retire_tag))
+  else $error("store command of tag %0d outside the window from tag %0d", wr_tag, retire_tag);
+
+  a_st_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      cmd_st_valid && dma_st_ready |-> in_window(st_tag, retire_tag))
+  else $error("status record of tag %0d outside the window from tag %0d", st_tag, retire_tag);
+
+  a_err_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      err_valid |-> in_window(err_tag, retire_tag))
+  else $error("recorded error tag %0d outside the window from tag %0d", err_tag, retire_tag);
+
+  a_retire_response :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
+      dma_wr_done && dma_wr_done_status && !dma_wr_done_err && !err_valid |->
+      dma_wr_done_tag == retire_tag)
+  else
+    $error("OKAY record response of tag %0d while tag %0d is the oldest", dma_wr_done_tag, retire_tag);
+
   a_event_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmd_ev_error && cmd_ev_abort_done))
   else $error("error and abort done in one cycle");
@@ -167,7 +211,8 @@ endmodule
 bind wf_cmd wf_cmd_chk #(
     .RCMD_BITS(RCMD_W),
     .WCMD_BITS(WCMD_W),
-    .CCMD_BITS(CCMD_W)
+    .CCMD_BITS(CCMD_W),
+    .TAG_BITS (NPU_TAG_W)
 ) u_cmd_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -206,5 +251,12 @@ bind wf_cmd wf_cmd_chk #(
     .dma_wr_done_status(dma_wr_done_status),
     .cmd_ev_job_done   (cmd_ev_job_done),
     .cmd_ev_error      (cmd_ev_error),
-    .cmd_ev_abort_done (cmd_ev_abort_done)
+    .cmd_ev_abort_done (cmd_ev_abort_done),
+    .rd_tag            (cmd_rd_cmd[RCMD_TAG_LSB+:RCMD_TAG_W]),
+    .wr_tag            (cmd_wr_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]),
+    .st_tag            (cmd_st_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]),
+    .dma_wr_done_tag   (dma_wr_done_tag),
+    .retire_tag        (retire_tag),
+    .err_valid         (err_valid),
+    .err_tag           (err_tag)
 );

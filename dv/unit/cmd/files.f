@@ -13,3 +13,4 @@ dv/checkers/wf_apb_chk.sv
 dv/checkers/wf_cmd_chk.sv
 dv/checkers/wf_cmd_tok_chk.sv
 dv/checkers/wf_cmd_queue_chk.sv
+dv/checkers/wf_cmd_window_chk.sv
