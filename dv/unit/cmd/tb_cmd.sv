@@ -245,6 +245,7 @@ module tb_cmd;
   bit slow_drain = 1'b0;
   bit dma_hold_busy = 1'b0;
   int wr_hold_at = -1;
+  bit st_hold = 1'b0;
   logic [31:0] wr_err_addr = 32'hFFFF_FFF0;
   logic [31:0] rd_err_addr = 32'hFFFF_FFF0;
 
@@ -710,6 +711,9 @@ module tb_cmd;
     int fail_layer;
     int fail_code;
     int tags[$];
+    int rd_mark[$];
+    int cmp_mark[$];
+    int wr_mark[$];
   } job_t;
 
   job_t jobs[$];
@@ -724,6 +728,9 @@ module tb_cmd;
     job.fail_layer = -1;
     job.fail_code = CODE_OK;
     job.tags.delete();
+    job.rd_mark.delete();
+    job.cmp_mark.delete();
+    job.wr_mark.delete();
     for (int i = 0; i < layers.size(); i++) begin
       int next_s2 = (layers[i].cas_out && i + 1 < layers.size()) ? layers[i+1].s2 : 0;
       derived_t v = derive(layers[i], next_s2);
@@ -744,6 +751,9 @@ module tb_cmd;
         return i;
       end
       ref_layer(layers[i], v, ref_tag, daddr);
+      job.rd_mark.push_back(exp_rd.size());
+      job.cmp_mark.push_back(exp_cmp.size());
+      job.wr_mark.push_back(exp_wr.size());
       ref_tag = (ref_tag + 1) % 16;
       p = layers[i];
       pv = v;
@@ -1079,6 +1089,7 @@ module tb_cmd;
   logic [WCMD_W-1:0] wq[$];
   logic [WCMD_W-1:0] sq[$];
   wr_done_t done_q[$];
+  wr_done_t st_held[$];
   bit wr_busy = 1'b0;
   bit st_busy = 1'b0;
 
@@ -1135,7 +1146,10 @@ module tb_cmd;
         for (int i = 0; i < 8; i++) mem[a+32'(4*i)] = c[WCMD_DATA_LSB+32*i+:32];
         repeat (rnd(1, delay_max)) @(posedge clk);
         if (slow_drain) repeat (40) @(posedge clk);
-        if (!cmd_flush) done_q.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b1});
+        if (!cmd_flush) begin
+          if (st_hold) st_held.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b1});
+          else done_q.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b1});
+        end
         st_busy = 1'b0;
       end
     end
@@ -1190,6 +1204,37 @@ module tb_cmd;
     end
   end
 
+  // Layer window: a descriptor, also one read ahead for a cascade, is read only while
+  // fewer than 8 earlier layers since the last clear lack an OKAY record response.
+  // A response counts only for reads in later cycles.
+  int win_reads = 0;
+  int win_answered = 0;
+  int desc_seen = 0;
+
+  always @(posedge clk) begin
+    if (!sys_rst_n || cmd_clear) begin
+      win_reads = 0;
+      win_answered = 0;
+    end else begin
+      if (cmd_rd_valid && dma_rd_ready && cmd_rd_cmd[RCMD_KIND_LSB+:RCMD_KIND_W] == RCMD_DESC) begin
+        if (win_reads - win_answered >= 8)
+          fail($sformatf(
+               "descriptor of tag %0d read while %0d earlier layers lack their record response",
+               cmd_rd_cmd[RCMD_TAG_LSB+:RCMD_TAG_W],
+               win_reads - win_answered
+               ));
+        win_reads++;
+        desc_seen++;
+      end
+      if (dma_wr_done && dma_wr_done_status && !dma_wr_done_err) win_answered++;
+    end
+  end
+
+  // Hand withheld record responses to the response queue, oldest first
+  function automatic void release_records(input int count);
+    for (int i = 0; i < count && st_held.size() > 0; i++) done_q.push_back(st_held.pop_front());
+  endfunction
+
   always @(posedge clk) begin
     if (cmd_clear) begin
       stores_done_model = 0;
@@ -1197,7 +1242,7 @@ module tb_cmd;
       seq_rd_floor = 0;
     end
     dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy && (sq.size() == 0) &&
-        !st_busy && (done_q.size() == 0) && !dma_hold_busy;
+        !st_busy && (done_q.size() == 0) && (st_held.size() == 0) && !dma_hold_busy;
   end
 
   // Compute and post-processor model
@@ -1623,6 +1668,192 @@ module tb_cmd;
     layers.push_back(a);
     layers.push_back(b);
     run_job(layers, what);
+  endtask
+
+  // Small 1x1 layer that stores its own output map
+  function automatic desc_t small_layer(input int index);
+    desc_t d;
+    d = '{default: 0};
+    d.kh = 1;
+    d.kw = 1;
+    d.in_w = 2;
+    d.in_h = 2;
+    d.in_c = 8;
+    d.out_c = 8;
+    d.tile_rows = 2;
+    d.tile_groups = 1;
+    d.in_a = 0;
+    d.out_a = 1;
+    d.in_addr = 32'h0001_0000;
+    d.wgt_addr = 32'h0002_0000;
+    d.out_addr = 32'h0011_0000 + 32'(256 * index);
+    d.in_pitch = 2;
+    d.out_pitch = 2;
+    d.out_pix = 1;
+    return d;
+  endfunction
+
+  // Layer of a cascade chain kept on chip, with slots 1 and 2 taking turns
+  function automatic desc_t chain_layer(input int index, input int count);
+    desc_t d = small_layer(index);
+    d.cas_in = (index > 0);
+    d.cas_out = (index < count - 1);
+    d.in_a = (index == 0) ? 0 : ((index % 2 == 1) ? 1 : 2);
+    d.out_a = (index % 2 == 0) ? 1 : 2;
+    if (d.cas_in) d.in_pitch = 0;
+    return d;
+  endfunction
+
+  task automatic wait_held(input int count, input string what);
+    int waited = 0;
+    while (st_held.size() < count && waited < JOB_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (st_held.size() < count)
+      fail($sformatf("%s: %0d of %0d record responses withheld", what, st_held.size(), count));
+  endtask
+
+  // Check the block at rest at the window edge: the descriptors read, the withheld
+  // records, and every command of the layers that ended and none of the later ones
+  task automatic check_edge(input job_t job, input int reads0, input int reads, input int ended,
+                            input int held, input string what);
+    int last = job.count - 1;
+    repeat (300) @(posedge clk);
+    if (desc_seen - reads0 != reads)
+      fail($sformatf("%s: %0d descriptors read at the window edge, expected %0d", what,
+                     desc_seen - reads0, reads));
+    if (st_held.size() != held)
+      fail($sformatf("%s: %0d records outstanding, expected %0d", what, st_held.size(), held));
+    if (exp_rd.size() != job.rd_mark[last] - job.rd_mark[ended-1] ||
+        exp_cmp.size() != job.cmp_mark[last] - job.cmp_mark[ended-1] ||
+        exp_wr.size() != job.wr_mark[last] - job.wr_mark[ended-1])
+      fail($sformatf(
+           "%s: %0d read, %0d compute and %0d store commands left, expected %0d, %0d and %0d",
+           what,
+           exp_rd.size(),
+           exp_cmp.size(),
+           exp_wr.size(),
+           job.rd_mark[last] - job.rd_mark[ended-1],
+           job.cmp_mark[last] - job.cmp_mark[ended-1],
+           job.wr_mark[last] - job.wr_mark[ended-1]
+           ));
+  endtask
+
+  // A job of more layers than the tag window with every record response withheld.
+  // Eight descriptors are read, and the given number of their layers end before the
+  // oldest record is answered. A CASOUT layer needs the next descriptor for its check, so
+  // in a chain the eighth layer waits for the ninth read.
+  task automatic run_window(input desc_t layers[$], input int ended, input string what);
+    job_t job;
+    int done0 = ev_job_done;
+    int err0 = ev_error;
+    int reads0 = desc_seen;
+    int waited = 0;
+    st_hold = 1'b1;
+    push_job(layers, job);
+    wait_held(ended, what);
+    check_edge(job, reads0, 8, ended, ended, what);
+
+    // Answer the oldest record, which lets one more descriptor in
+    release_records(1);
+    while (desc_seen - reads0 < 9 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (desc_seen - reads0 < 9) fail($sformatf("%s: no descriptor read after the response", what));
+    wait_held(ended, what);
+    check_edge(job, reads0, 9, ended + 1, ended, what);
+
+    // Answer the rest and let the job run out
+    st_hold = 1'b0;
+    release_records(st_held.size());
+    wait_quiet(what);
+    check_streams(what);
+    if (ev_job_done != done0 + 1) fail($sformatf("%s: job done not reported", what));
+    if (ev_error != err0) fail($sformatf("%s: unexpected error %h", what, last_err_code));
+    for (int i = 0; i < job.count; i++) check_status(job, i, 1'b1);
+  endtask
+
+  // An error response to the oldest of 8 outstanding records
+  task automatic run_window_error(input desc_t layers[$], input string what);
+    job_t job;
+    int done0 = ev_job_done;
+    int err0 = ev_error;
+    int reads0 = desc_seen;
+    st_hold = 1'b1;
+    wr_err_addr = job_base + DESC_STAT_OFFSET;
+    push_job(layers, job);
+    wait_held(8, what);
+    check_edge(job, reads0, 8, 8, 8, what);
+
+    // Fail the oldest record while the 7 later ones wait
+    release_records(1);
+    repeat (300) @(posedge clk);
+    if (desc_seen - reads0 != 8) fail($sformatf("%s: descriptor read after the error", what));
+    if (ev_error != err0) fail($sformatf("%s: drain ended with records outstanding", what));
+    expect_reg(REG_STATUS, 32'h0000_0002, 32'h0000_0002, "STATUS.DRAIN with records outstanding");
+
+    // Answer the later records
+    st_hold = 1'b0;
+    release_records(st_held.size());
+    wait_quiet(what);
+    wr_err_addr = 32'hFFFF_FFF0;
+    if (desc_seen - reads0 != 8)
+      fail($sformatf("%s: %0d descriptors read, expected 8", what, desc_seen - reads0));
+    if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
+    if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
+    else if (last_err_code != CODE_AXI_WR || last_err_layer != 8'd0 || last_err_job != 8'(job.num))
+      fail($sformatf(
+           "%s: error code %h layer %0d job %0d, expected %h layer 0 job %0d",
+           what,
+           last_err_code,
+           last_err_layer,
+           last_err_job,
+           CODE_AXI_WR,
+           job.num
+           ));
+    for (int i = 1; i < job.count; i++) check_status(job, i, i < 8);
+    expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, {8'(job.num), 16'd0, CODE_AXI_WR}, "ERR_INFO");
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    exp_rd.delete();
+    exp_cmp.delete();
+    exp_wr.delete();
+    exp_desc_addr.delete();
+    exp_desc_tag.delete();
+    ref_reset();
+  endtask
+
+  // An abort while the fetch waits for room in the window
+  task automatic run_window_abort(input desc_t layers[$], input string what);
+    job_t job;
+    int done0 = ev_job_done;
+    int err0 = ev_error;
+    int aborts = ev_abort;
+    int reads0 = desc_seen;
+    st_hold = 1'b1;
+    push_job(layers, job);
+    wait_held(8, what);
+    check_edge(job, reads0, 8, 8, 8, what);
+
+    // Abort, then answer the outstanding records during the flush
+    apb_write(REG_CTRL, 32'h0000_0103);
+    while (!cmd_flush) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (ev_abort != aborts) fail($sformatf("%s: abort ended with records outstanding", what));
+    st_hold = 1'b0;
+    release_records(st_held.size());
+    wait_quiet(what);
+    if (ev_abort != aborts + 1) fail($sformatf("%s: abort done not reported", what));
+    if (ev_job_done != done0) fail($sformatf("%s: aborted job reported done", what));
+    if (ev_error != err0) fail($sformatf("%s: unexpected error %h", what, last_err_code));
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    exp_rd.delete();
+    exp_cmp.delete();
+    exp_wr.delete();
+    exp_desc_addr.delete();
+    exp_desc_tag.delete();
+    ref_reset();
   endtask
 
   // Tests
@@ -2150,6 +2381,27 @@ module tb_cmd;
     layers.push_back(d);
     layers.push_back(e);
     run_read_error(layers, job_base + 32'd64, 1, "look-ahead descriptor read error");
+
+    // Tag window, with the status record responses withheld
+    $display("[%0d] twelve stored layers at the tag window edge", cycle);
+    layers.delete();
+    for (int i = 0; i < 12; i++) layers.push_back(small_layer(i));
+    run_window(layers, 8, "stored layers at the window edge");
+
+    $display("[%0d] twelve cascaded layers at the tag window edge", cycle);
+    layers.delete();
+    for (int i = 0; i < 12; i++) layers.push_back(chain_layer(i, 12));
+    run_window(layers, 7, "cascaded layers at the window edge");
+
+    $display("[%0d] error response to the oldest of eight outstanding records", cycle);
+    layers.delete();
+    for (int i = 0; i < 12; i++) layers.push_back(small_layer(i));
+    run_window_error(layers, "record error at the window edge");
+
+    $display("[%0d] abort while the fetch waits for room", cycle);
+    run_window_abort(layers, "abort at the window edge");
+    $display("[%0d] fresh job from tag 0 after the abort", cycle);
+    run_window(layers, 8, "window after an abort");
 
     expect_reg(REG_JOBS_DONE, 32'hFFFF_FFFF, 32'(ev_job_done), "JOBS_DONE");
 
