@@ -805,6 +805,33 @@ simulation turns into X. No register relies on an initial value there, so a
 two-state run was not affected. The histogram now decodes a lane only when
 its product is valid.
 
+Layers in flight
+~~~~~~~~~~~~~~~~
+
+The command processor's unit testbench (``make unit-cmd``) checks the limit
+of layers in flight from the Jobs section of the specification at every
+descriptor read, the read ahead for a CASOUT layer included. The layers read
+since the last clear, less the OKAY record responses seen before the read,
+must be fewer than 8. Its last cases withhold every status record response
+and push jobs of 12 small 1x1 layers, and each must stop at the window edge
+with exactly the commands of the layers that ended.
+
+===================== =========================================================
+Case                  Expected
+===================== =========================================================
+stored layers         8 descriptors read and 8 layers ended, then one more of
+                      each after the oldest response, then the job completes
+                      with all 12 records
+cascaded layers       the same with 7 layers ended, because the eighth needs
+                      the ninth descriptor for its check
+record error          SLVERR to layer 0's record with 7 records outstanding:
+                      no further read, STATUS.DRAIN until the 7 responses,
+                      ERR_INFO 0x02 for layer 0, records of layers 1 to 7 only,
+                      no job done
+abort                 abort done only after the outstanding responses, no job
+                      done, then the stored layers again from tag 0
+===================== =========================================================
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1187,6 +1214,18 @@ Checker                    Bound to         Assertions
 ``wf_cmd_fence_chk.sv``    ``wf_cmd_seq``   every load passes only overlapping
                                             stores that are complete, against
                                             the last 32 tile stores
+``wf_cmd_chk.sv``          ``wf_cmd``       queue bounds, slot fill and release
+                                            rules, commands held until taken,
+                                            every tag handed to the DMA and the
+                                            recorded error tag at most 7 ahead
+                                            of ``retire_tag``, every OKAY record
+                                            response while no error is recorded
+                                            carries ``retire_tag``
+``wf_cmd_window_chk.sv``   ``wf_cmd_stat``, records handed out one per layer in
+                           ``wf_cmd_fetch`` tag order from the last clear and never
+                                            dropped, a retiring record is the
+                                            oldest, ``fetch_tag`` at most 8
+                                            ahead of ``retire_tag``
 ========================== ================ ====================================
 
 The DMA checkers compare counts after the last clear and stop comparing
@@ -1522,6 +1561,11 @@ dropped stores
 ``tb_cmd``, load    ``wf_cmd_seq`` ignores a dropped store ``make unit-cmd`` fails with "load fence 17 passes store
 behind a pending    that lacks its response                                  17, which overlaps it and has no
 dropped store                                                                response"
+``tb_cmd``, chain   ``wf_cmd_fetch`` lets the read ahead   ``make unit-cmd`` fails with "descriptor of tag 4 read
+at the window edge  go 8 tags ahead, like its own read     without checkers  while 8 earlier layers lack their
+                                                                             record response"
+``a_rd_tag_window`` ``wf_cmd_fetch`` reads a descriptor    ``make unit-cmd`` fails with "read command of tag 8
+                    up to 8 tags ahead                                       outside the window from tag 0"
 AXI memory read     ``wf_cmd`` sets the fence of every     ``chain3_fence``  fails the output check on 8 words, no
 order               load to the completed-store count                        memory report
 AXI memory read     ``wf_cmd`` lowers the fence of every   ``chain3_fence``  fails the output check on 8 words, no
