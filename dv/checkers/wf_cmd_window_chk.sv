@@ -17,7 +17,7 @@ module wf_cmd_stat_chk #(
     input logic [TAG_BITS-1:0] retire_tag
 );
 
-  localparam logic [TAG_BITS-1:0] WINDOW = TAG_BITS'(8);
+  localparam logic [TAG_BITS-1:0] WINDOW = TAG_BITS'(1) << (TAG_BITS - 1);
 
   // Count records handed to the DMA since the last clear
   logic [TAG_BITS-1:0] next_tag;
@@ -62,7 +62,7 @@ module wf_cmd_fetch_chk #(
     input logic [TAG_BITS-1:0] retire_tag
 );
 
-  localparam logic [TAG_BITS-1:0] WINDOW = TAG_BITS'(8);
+  localparam logic [TAG_BITS-1:0] WINDOW = TAG_BITS'(1) << (TAG_BITS - 1);
 
   // The next layer to fetch lies at most 8 tags ahead of the oldest unretired one
   a_fetch_ahead :
