@@ -119,15 +119,16 @@ targets ORFS with the IHP SG13G2 PDK.
 The target figures were measured at AXI latency 40 with 20% random
 backpressure on every channel, by the make target named beside them, on the
 regression list. The script finds no layer records for the 200 random
-seeds and the 40 seeds with a failing transfer, so they count only towards
-bit-exact output, and it reports the
+seeds, the 40 seeds with a failing transfer and the 40 seeds with many
+layers in flight, so they count only towards bit-exact output, and it
+reports the
 TOTAL of `push_at_start` without comparing it, because that case places
 its pushes by a sweep of delays rather than by the model.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
-| Bit-exact output | every test | 311 of 311 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
-| Per-layer cycles against the model | 3% | met: 171 of 171 layers within 3%, worst 2.7% (`fc_ignored_fields` layer 0.0) | `make targets` |
+| Bit-exact output | every test | missed: 354 of 355 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network. `peek_err_cascade` stops on the bank-sleep checker (known issue) before its output is compared | `make targets` |
+| Per-layer cycles against the model | 3% | 171 of 171 layers of the passing cases within 3%, worst 2.7% (`fc_ignored_fields` layer 0.0); the script counts the 5 layers of `peek_err_cascade` as over because the case fails | `make targets` |
 | DMA stalls on conv layers | 5% | missed: 184 of 284 conv layers over, 4.2% of all conv cycles, of which 3.8% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
@@ -136,7 +137,7 @@ its pushes by a sweep of delays rather than by the model.
 | Line and branch coverage of the RTL | 99.9% of lines, 98.9% of branches, 41 of 41 cover points | `make coverage` |
 | Mutants | 32 live rows: 26 killed, 5 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
-| Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count, and so do 40 of 40 seeds with one failing transfer under the error monitor; 6 and 3 of them run in CI | `make targets`, `make test-top` |
+| Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count, and so do 40 of 40 seeds with one failing transfer under the error monitor and 40 of 40 seeds that keep many layers in flight behind slow write responses; 6, 3 and 3 of them run in CI | `make targets`, `make test-top` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 | Routed netlists of the PE, the register block, the command processor and the DMA | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL (the DMA with the SRAM macro models) | `make gate PNR_TOP=wf_pe`, `wf_regs`, `wf_cmd`, `wf_dma` |
 | Synthesized netlists of the other units | leave reset from unknown state with every control output known (Icarus); the term encoder's unit testbench passes with its 2 by 2 netlist | `make gate-reset` |
@@ -235,6 +236,29 @@ found by a probe or by reading the design.
   count a store in flight as complete makes it fire in `chain3_fence`, but
   faults that send a load before its store's first address are caught only
   by the output check.
+- After a failed look-ahead read of a CASIN layer's descriptor, the
+  producer's output slot stays powered for the consumer that never starts,
+  until the error drain ends. No data is affected, but the bank-sleep
+  checker stops the run, so `peek_err_cascade` fails and runs only in the
+  regression list (design review C9).
+- A held status record in `wf_cmd_stat` is loaded or cleared on the DMA's
+  ready alone, even while the full response tracker keeps valid low. The
+  limit of 8 layers in flight leaves no room for a record while the tracker
+  is full, and the DMA raises ready only with valid, so no record is lost.
+  The checker assertion `a_record_kept` guards it.
+- The cycle model leaves out the limit of 8 layers in flight. It binds only
+  when write responses take longer than several layers' work, so the cases
+  with slow write responses report TOTAL without comparing it.
+- The error monitor finds the layer of a descriptor read by its address.
+  When a refused push and a later accepted push share a descriptor address,
+  it can credit the read to the refused layer, which makes its count of
+  layers waiting for their records too low, never too high.
+- When a bound checker stops a run before the testbench prints its
+  verdict, the runner gives the checker's stop as the reason, even if the
+  script reported an earlier failure. The run's log keeps both.
+- The specification's abort paragraph does not say that a job whose last
+  status record was sent before the abort can still complete during it,
+  setting IRQ_STATUS.JOB together with ABORT. The rule under Jobs allows it.
 - CI misses its aim of half an hour on two cores. `.ci/run` from a fresh
   clone with an empty HOME, restricted to two cores (`taskset -c 0,1`)
   while two unit layouts ran on the other cores, took 47 min 34 s: `make ci`
