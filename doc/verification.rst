@@ -1005,22 +1005,24 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make targets`` (``JOBS=2``, 30
+The figures below are from one run of ``make targets`` (``JOBS=2``, 21
 minutes on a shared eight-core machine while two unit layouts ran, build
-included), on the tree before the write engine's length-queue guard, which
-changes no cycle unless a dropped burst finds seven bursts waiting for
-their beats. It ran 311 cases. The 200 random seeds and the 40 seeds with a
-failing transfer give no layer records and count only towards bit-exact
-output, and the other cases give 171 layers with a model TOTAL under a
-tolerance and 284 conv layers.
+included). It ran 355 cases. The 200 random seeds, the 40 seeds with a
+failing transfer and the 40 seeds with many layers in flight give no layer
+records and count only towards bit-exact output, and the other cases give
+176 layers with a model TOTAL under a tolerance and 284 conv layers.
+``peek_err_cascade`` fails on a known issue (the bank-sleep checker stops
+it), so the script counts it as not exact and its 5 layers as over.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   met         311 of 311 cases
-Layer cycles       met         171 of 171 layers within 3%, worst 2.7%
+Bit-exact output   missed      354 of 355 cases, all but
+                               ``peek_err_cascade``
+Layer cycles       missed      171 of 176 layers within 3%, worst 2.7%
                                (``fc_ignored_fields`` layer 0.0 and
-                               ``corner_min_values`` layer 0.1)
+                               ``corner_min_values`` layer 0.1); the 5
+                               others are those of ``peek_err_cascade``
 DMA stalls         missed      184 of 284 conv layers over, worst 72.4%
                                (``chain6_1x1`` layer 0.4), 4.2% of all
                                conv cycles: 3.8% before the first step of

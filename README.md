@@ -128,7 +128,7 @@ its pushes by a sweep of delays rather than by the model.
 | Target | Limit | Measured | Target |
 |---|---|---|---|
 | Bit-exact output | every test | missed: 354 of 355 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network. `peek_err_cascade` stops on the bank-sleep checker (known issue) before its output is compared | `make targets` |
-| Per-layer cycles against the model | 3% | 171 of 171 layers of the passing cases within 3%, worst 2.7% (`fc_ignored_fields` layer 0.0); the script counts the 5 layers of `peek_err_cascade` as over because the case fails | `make targets` |
+| Per-layer cycles against the model | 3% | missed: 171 of 176 layers within 3%, worst 2.7% (`fc_ignored_fields` layer 0.0); the 5 others are the layers of `peek_err_cascade`, which the script counts as over because the case fails | `make targets` |
 | DMA stalls on conv layers | 5% | missed: 184 of 284 conv layers over, 4.2% of all conv cycles, of which 3.8% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
