@@ -833,6 +833,15 @@ STOP_LATENCIES = Latencies(axi_latency=2, ready_rate=1.0)
 STOP_WRITE_DELAY = 150
 
 
+def slow_write_start(c, delay):
+    """Start a script whose write responses come delay cycles after the last beat."""
+    c.total_tolerance = None
+    c.notes.append(f"write responses come {delay} cycles after the last beat, outside the "
+                   "cycle model, so TOTAL is reported only")
+    c.standard_start(axi_seed=c.seed, latency=c.lat.axi_latency, ready=100)
+    c.line(f"wr_resp {delay}")
+
+
 def stop_pair(c, rows=12, width=8):
     """Return two double-buffered 3x3 layers, the second reading the first's output."""
     first = make_layer(c, rows, width, 8, 8, k=3, pad=1, t=2, tg=1)
@@ -844,11 +853,7 @@ def stop_pair(c, rows=12, width=8):
 
 def stop_case(c, job, command, addr, code, index):
     c.finish()
-    c.total_tolerance = None
-    c.notes.append(f"write responses come {STOP_WRITE_DELAY} cycles after the last beat, "
-                   "outside the cycle model, so TOTAL is reported only")
-    c.standard_start(axi_seed=c.seed, latency=STOP_LATENCIES.axi_latency, ready=100)
-    c.line(f"wr_resp {STOP_WRITE_DELAY}")
+    slow_write_start(c, STOP_WRITE_DELAY)
     c.line(f"{command} {addr:x}")
     c.push(job)
     c.wait_irq(0x2, err_info=code | index << 8 | job["number"] << 24)
@@ -960,11 +965,8 @@ def record_times(c, job):
             for layer, r in zip(job["layers"], results)]
 
 
-def inflight_fail(c, job, index, delay):
+def inflight_fail(c, job, index):
     """Expect layer index of a job to fail on its record, with no later job completing."""
-    c.total_tolerance = None
-    c.notes.append(f"write responses come {delay} cycles after the last beat, outside the "
-                   "cycle model, so TOTAL is reported only")
     c.completed = [done for done in c.completed if done is not job]
     c.jobs_done = len(c.completed)
     c.err_info = 0x02 | index << 8 | job["number"] << 24
@@ -991,11 +993,10 @@ def inflight_err_12():
     layers = inflight_chain(c, 12)
     job = c.add_job(layers)
     c.finish()
-    inflight_fail(c, job, 0, INFLIGHT_WRITE_DELAY)
+    inflight_fail(c, job, 0)
     assert drop_writes(c, layers[-1]) == 4
 
-    c.standard_start(axi_seed=c.seed, latency=INFLIGHT_LATENCIES.axi_latency, ready=100)
-    c.line(f"wr_resp {INFLIGHT_WRITE_DELAY}")
+    slow_write_start(c, INFLIGHT_WRITE_DELAY)
     c.line(f"wr_err_burst {job['desc_addr'] + RECORD_OFFSET:x}")
     c.push(job)
     c.wait_irq(0x2, err_info=c.err_info)
@@ -1016,11 +1017,7 @@ def inflight_ok_12():
     c.finish()
     records = record_times(c, job)
     assert records[LAYER_WINDOW - 1] < records[0] + RECORD_BEATS + INFLIGHT_WRITE_DELAY
-    c.total_tolerance = None
-    c.notes.append(f"write responses come {INFLIGHT_WRITE_DELAY} cycles after the last beat, "
-                   "outside the cycle model, so TOTAL is reported only")
-    c.standard_start(axi_seed=c.seed, latency=INFLIGHT_LATENCIES.axi_latency, ready=100)
-    c.line(f"wr_resp {INFLIGHT_WRITE_DELAY}")
+    slow_write_start(c, INFLIGHT_WRITE_DELAY)
     c.push(job)
     c.wait_irq(0x1, err_info=0)
     c.finish_script(jobs_done=1)
@@ -1059,12 +1056,11 @@ def inflight_err_hang():
     failing = c.add_job(layers)
     later = c.add_job([make_layer(c, 4, 4, 8, 8, k=1, pad=0)], run=False)
     c.finish()
-    inflight_fail(c, failing, 2, HANG_WRITE_DELAY)
+    inflight_fail(c, failing, 2)
     assert drop_writes(c, layers[-1]) > 0
     assert c.jobs_done == len(earlier)
 
-    c.standard_start(axi_seed=c.seed, latency=INFLIGHT_LATENCIES.axi_latency, ready=100)
-    c.line(f"wr_resp {HANG_WRITE_DELAY}")
+    slow_write_start(c, HANG_WRITE_DELAY)
     for job in earlier:
         c.push(job)
         c.wait_irq(0x1, err_info=0)
