@@ -105,20 +105,42 @@ def draw_tiles(d, layer):
     return True
 
 
-def draw_shape(d, op, casin_from=None):
-    """Return a Layer with drawn type, precision, kernel and shape, or None."""
+def draw_precision(d, op, casin_from):
+    """Return a Layer of the given type with drawn precisions and ReLU."""
     layer = Layer(op=op)
     layer.act16 = casin_from.out16 if casin_from is not None else d.chance(0.35)
     layer.wgt16 = d.chance(0.35)
     layer.out16 = d.chance(0.35)
     layer.relu = d.chance(0.5)
+    return layer
+
+
+def fc_shape(layer, in_c, out_c):
+    """Give a fully connected layer its 1x1 shape and channel counts."""
+    layer.kh = layer.kw = 1
+    layer.padt = layer.padb = layer.padl = layer.padr = 0
+    layer.in_w = layer.in_h = 1
+    layer.in_c = in_c
+    layer.out_c = out_c
+    return layer
+
+
+def fit_and_pool(d, layer, pool_chance):
+    """Return the layer with a drawn POOL, or None when its kernel overhangs the padded map."""
+    if layer.in_w + layer.padl + layer.padr < layer.kw:
+        return None
+    if layer.in_h + layer.padt + layer.padb < layer.kh:
+        return None
+    layer.pool = layer.out_w >= 2 and layer.out_h >= 2 and d.chance(pool_chance)
+    return layer
+
+
+def draw_shape(d, op, casin_from=None):
+    """Return a Layer with drawn type, precision, kernel and shape, or None."""
+    layer = draw_precision(d, op, casin_from)
     if op == OP_FC:
-        layer.kh = layer.kw = 1
-        layer.padt = layer.padb = layer.padl = layer.padr = 0
-        layer.in_w = layer.in_h = 1
-        layer.in_c = d.pick((d.between(1, 64), d.between(1, 600), d.between(500, 3000)))
-        layer.out_c = d.between(1, 40)
-        return layer
+        return fc_shape(layer, d.pick((d.between(1, 64), d.between(1, 600), d.between(500, 3000))),
+                        d.between(1, 40))
     layer.stride2 = d.chance(0.4)
     layer.kh = d.between(1, 7) if d.chance(0.5) else d.pick((1, 3, 3, 5))
     layer.kw = layer.kh if d.chance(0.6) else d.between(1, 7)
@@ -135,28 +157,14 @@ def draw_shape(d, op, casin_from=None):
         layer.out_c = layer.in_c
     else:
         layer.out_c = d.pick((d.between(1, 8), d.between(1, 24), d.between(8, 40)))
-    if layer.in_w + layer.padl + layer.padr < layer.kw:
-        return None
-    if layer.in_h + layer.padt + layer.padb < layer.kh:
-        return None
-    layer.pool = layer.out_w >= 2 and layer.out_h >= 2 and d.chance(0.3)
-    return layer
+    return fit_and_pool(d, layer, 0.3)
 
 
 def draw_small_shape(d, op, casin_from=None):
     """Return a Layer of a tiny map with a 1x1 or 3x3 kernel, or None."""
-    layer = Layer(op=op)
-    layer.act16 = casin_from.out16 if casin_from is not None else d.chance(0.35)
-    layer.wgt16 = d.chance(0.35)
-    layer.out16 = d.chance(0.35)
-    layer.relu = d.chance(0.5)
+    layer = draw_precision(d, op, casin_from)
     if op == OP_FC:
-        layer.kh = layer.kw = 1
-        layer.padt = layer.padb = layer.padl = layer.padr = 0
-        layer.in_w = layer.in_h = 1
-        layer.in_c = d.between(1, 64)
-        layer.out_c = d.between(1, 16)
-        return layer
+        return fc_shape(layer, d.between(1, 64), d.between(1, 16))
     layer.stride2 = d.chance(0.2)
     layer.kh = layer.kw = d.pick((1, 1, 3, 3, 3))
     pad = 1 if layer.kh == 3 else 0
@@ -173,12 +181,7 @@ def draw_small_shape(d, op, casin_from=None):
         layer.out_c = layer.in_c
     else:
         layer.out_c = d.pick((d.between(1, 8), d.between(1, 16)))
-    if layer.in_w + layer.padl + layer.padr < layer.kw:
-        return None
-    if layer.in_h + layer.padt + layer.padb < layer.kh:
-        return None
-    layer.pool = layer.out_w >= 2 and layer.out_h >= 2 and d.chance(0.2)
-    return layer
+    return fit_and_pool(d, layer, 0.2)
 
 
 @dataclass
