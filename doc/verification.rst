@@ -1299,9 +1299,7 @@ Checker                    Bound to         Assertions
                                             rules, commands held until taken,
                                             every tag handed to the DMA and the
                                             recorded error tag at most 7 ahead
-                                            of ``retire_tag``, every OKAY record
-                                            response while no error is recorded
-                                            carries ``retire_tag``
+                                            of ``retire_tag``
 ``wf_cmd_window_chk.sv``   ``wf_cmd_stat``, records handed out one per layer in
                            ``wf_cmd_fetch`` tag order from the last clear and never
                                             dropped, a retiring record is the

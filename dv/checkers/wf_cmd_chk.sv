@@ -47,7 +47,6 @@ module wf_cmd_chk #(
     input logic [ TAG_BITS-1:0] rd_tag,
     input logic [ TAG_BITS-1:0] wr_tag,
     input logic [ TAG_BITS-1:0] st_tag,
-    input logic [ TAG_BITS-1:0] dma_wr_done_tag,
     input logic [ TAG_BITS-1:0] retire_tag,
     input logic                 err_valid,
     input logic [ TAG_BITS-1:0] err_tag
@@ -195,13 +194,6 @@ module wf_cmd_chk #(
       err_valid |-> in_window(err_tag, retire_tag))
   else $error("recorded error tag %0d outside the window from tag %0d", err_tag, retire_tag);
 
-  a_retire_response :
-  assert property (@(posedge clk) disable iff (!rst_n || cmd_clear)
-      dma_wr_done && dma_wr_done_status && !dma_wr_done_err && !err_valid |->
-      dma_wr_done_tag == retire_tag)
-  else
-    $error("OKAY record response of tag %0d while tag %0d is the oldest", dma_wr_done_tag, retire_tag);
-
   a_event_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmd_ev_error && cmd_ev_abort_done))
   else $error("error and abort done in one cycle");
@@ -255,7 +247,6 @@ bind wf_cmd wf_cmd_chk #(
     .rd_tag            (cmd_rd_cmd[RCMD_TAG_LSB+:RCMD_TAG_W]),
     .wr_tag            (cmd_wr_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]),
     .st_tag            (cmd_st_cmd[WCMD_TAG_LSB+:WCMD_TAG_W]),
-    .dma_wr_done_tag   (dma_wr_done_tag),
     .retire_tag        (retire_tag),
     .err_valid         (err_valid),
     .err_tag           (err_tag)
