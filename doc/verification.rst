@@ -1714,6 +1714,70 @@ solvers are taken from the build machine, because Debian carries older
 versions of them.
 
 The figures below come from one run of ``.ci/run`` in a fresh clone with
+an empty home folder, held to two cores with ``taskset -c 0,1`` on an
+otherwise idle machine. It ended with 499 passed, 0 failed, in 26 min 41 s,
+of which ``make ci`` took 1,596 s with 2,860 s of processor time. You can
+repeat it with the command below.
+
+.. code-block:: sh
+
+   taskset -c 0,1 make ci BUILD=<folder>
+
+======================== ========== ==============
+Step                     Wall (s)   Processor (s)
+======================== ========== ==============
+lint                     21         41
+elab                     28         31
+unit tests               243        366
+top tests                264        442
+model self-test          9          9
+formal                   218        422
+coverage                 1          1
+mutants                  416        825
+radar lint and elab      3          4
+radar unit tests         17         17
+radar top tests          64         107
+radar model self-test    2          2
+radar formal             102        196
+radar coverage           3          3
+radar mutants            202        390
+======================== ========== ==============
+
+The NPU's steps took 1,200 s and the radar chain's 393 s. The run meets
+the aim of half an hour on two cores, and the limit of 6,600 s keeps it
+inside the two hours that CI allows.
+
+=============== ======================== ======== ====================================
+Step            Command                  Time-out Counts
+=============== ======================== ======== ====================================
+lint            ``make -j2 lint``        900 s    one check
+elab            ``make elab``            900 s    one check
+unit tests      ``make test-units``      1,800 s  one per unit testbench
+top tests       ``make test-top-cov``    2,400 s  the runner's own counts
+model self-test ``selftest.py``          900 s    the self-test's own counts
+formal          ``make formal``          1,800 s  one per proof
+coverage        ``make coverage-report`` 600 s    one check
+mutants         ``make mutants``         3,600 s  one per live row, and one more when
+                                                  fewer than 30 rows are live
+=============== ======================== ======== ====================================
+
+The unit and top-level tests run on the instrumented builds, and the
+coverage step merges the files that those runs wrote, so CI builds each
+testbench once. Each step's line gives its wall time and the processor
+time of its commands.
+
+When the unit tests pass, the mutant step runs with ``MUTANT_BASELINE=0``,
+because its baseline would only repeat them.
+
+``.ci/run`` is the entry point that CI calls in a fresh clone. It installs
+``make``, ``python3``, ``python3-pip`` and ``ccache`` from Debian and NumPy,
+onnx and onnxruntime from PyPI, keeps scratch files in ``/tmp`` so that it
+runs with an empty home folder, and calls ``make ci`` with a build folder
+outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
+solvers are taken from the build machine, because Debian carries older
+versions of them.
+
+The figures below come from one run of ``.ci/run`` in a fresh clone with
 an empty home folder, held to two cores with ``taskset -c 0,1`` while a
 unit layout and a gate-level build ran on the other cores of the machine.
 It ended with 499 passed, 0 failed, in 26 min 56 s, of which ``make ci``
