@@ -105,6 +105,16 @@ def draw_tiles(d, layer):
     return True
 
 
+def script_start(d, seed):
+    """Return the script lines that set up the memory, the interrupts and CTRL of a seed."""
+    return [
+        f"axi {d.latency} {d.ready} {seed}",
+        "mem mem.hex",
+        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
+        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
+    ]
+
+
 def draw_precision(d, op, casin_from):
     """Return a Layer of the given type with drawn precisions and ReLU."""
     layer = Layer(op=op)
@@ -376,12 +386,7 @@ def random_case(seed):
     c.notes.append(f"axi latency {d.latency}, ready {d.ready}%, "
                    f"power control {'on' if d.pwr_en else 'off'}")
     c.notes.append("cycles are reported against the model, not judged")
-    c.script += [
-        f"axi {d.latency} {d.ready} {seed}",
-        "mem mem.hex",
-        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
-        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
-    ]
+    c.script += script_start(d, seed)
     for job, pause in zip(jobs, pauses):
         if pause:
             c.line(f"cycles {pause}")
@@ -476,11 +481,7 @@ def error_case(seed):
                    f"power control {'on' if d.pwr_en else 'off'}")
     c.notes.append(f"{command} on the {label} of layer {failing_job}.{index}")
     c.notes.append("cycles are reported against the model, not judged")
-    c.script += [
-        f"axi {d.latency} {d.ready} {seed}",
-        "mem mem.hex",
-        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
-        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
+    c.script += script_start(d, seed) + [
         f"# {command} on the {label} of layer {index} of job {failing_job}",
         f"{command} {lo:x} {hi:x}",
     ]
@@ -628,11 +629,7 @@ def inflight_case(seed):
     c.notes.append("cycles are reported against the model, not judged")
 
     # Push every job, some after a pause, with the error burst armed
-    c.script += [
-        f"axi {d.latency} {d.ready} {seed}",
-        "mem mem.hex",
-        f"apb_wr {REG_IRQ_ENABLE:03x} {IRQ_ALL:x}",
-        f"apb_wr {REG_CTRL:03x} {(CTRL_RUN if d.pwr_en else CTRL_RUN_NO_PWR):x}",
+    c.script += script_start(d, seed) + [
         f"wr_resp {delay}",
     ]
     if failure:
