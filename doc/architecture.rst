@@ -309,7 +309,12 @@ never closes on the tail of the previous pass. The control pipeline, the
 drain registers and the drain flag run on the free clock. ``wf_pwr`` puts a
 bank macro to sleep when no slot of a running layer touches it, one cycle
 after the slot-use flags from the command processor fall, and wakes it one
-cycle after they rise.
+cycle after they rise. The output slot of a CASOUT layer stays in use after
+the layer ends, until the CASIN layer that follows it ends, so the map is
+kept awake for its consumer. Once an error is recorded for the consumer or
+an earlier layer, the consumer never ends normally, and the slot is released
+one cycle after the error is recorded or after the producer ends, whichever
+comes later.
 
 Status records
 --------------

@@ -117,6 +117,7 @@ module wf_cmd_stat (
   reg [31:0] ent_pairs_hi[0:ENTRIES-1];
   reg [ENTRIES-1:0] ent_pairs_carry;
   reg [SPAD_ACT_SLOTS-1:0] cas_hold;
+  reg [NPU_TAG_W-1:0] hold_next[0:SPAD_ACT_SLOTS-1];
   reg end_ptr;
   reg [31:0] last_end;
   reg build_pending;
@@ -277,6 +278,24 @@ module wf_cmd_stat (
   wire [SPAD_ACT_SLOTS-1:0] hold_set = (start_valid && start_cas_out) ? (4'b0001 << start_out_a) : 4'b0000;
   wire [SPAD_ACT_SLOTS-1:0] hold_clear = (end_go && ent_cas_in[end_ptr]) ? (4'b0001 << ent_in_a[end_ptr]) : 4'b0000;
 
+  // Drop a hold whose consumer is at or after a recorded error
+  // Such a consumer never starts, or is flushed without ending, so nothing
+  // else would release the slot before the drain clears the block.
+  wire [SPAD_ACT_SLOTS-1:0] hold_dead;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SPAD_ACT_SLOTS; slot = slot + 1) begin : g_hold
+      wire [NPU_TAG_W-1:0] hold_gap = hold_next[slot] - err_tag;
+
+      assign hold_dead[slot] = err_valid && !hold_gap[NPU_TAG_W-1];
+
+      always @(posedge clk) begin
+        if (hold_set[slot]) hold_next[slot] <= start_tag + 1'b1;
+      end
+    end
+  endgenerate
+
   // Entry state
   integer index;
 
@@ -343,7 +362,7 @@ module wf_cmd_stat (
       // Complete a job at the OKAY response of its last status record
       if (done_status) job_done <= sent_last && !dma_wr_done_err && done_before_err;
 
-      cas_hold <= (cas_hold & ~hold_clear) | hold_set;
+      cas_hold <= (cas_hold & ~hold_clear & ~hold_dead) | hold_set;
     end
   end
 
