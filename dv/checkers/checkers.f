@@ -18,3 +18,4 @@ dv/checkers/wf_dma_wr_chk.sv
 dv/checkers/wf_cmd_fence_chk.sv
 dv/checkers/wf_cmd_window_chk.sv
 dv/checkers/wf_dma_wr_seq_chk.sv
+dv/checkers/wf_cmd_hold_chk.sv

@@ -14,3 +14,4 @@ dv/checkers/wf_cmd_chk.sv
 dv/checkers/wf_cmd_tok_chk.sv
 dv/checkers/wf_cmd_queue_chk.sv
 dv/checkers/wf_cmd_window_chk.sv
+dv/checkers/wf_cmd_hold_chk.sv
