@@ -642,8 +642,9 @@ The latencies below are counted from the register stages of the design. A
 latency of N cycles from event A to event B means that B is visible at the
 ports, or in the named unit, N cycles after the cycle of A, so one register
 between them gives one cycle. Each holds when no other access holds the bank
-or channel involved, and a row that gives a rule instead of a number depends
-on data.
+or channel involved and, for a descriptor read, when the limit of layers in
+flight under Jobs does not hold the read back. A row that gives a rule
+instead of a number depends on data.
 
 ================ ======================== ========================= ====== ==========================================
 Name             From                     To                        Cycles Stages
