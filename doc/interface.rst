@@ -81,23 +81,23 @@ values and scratchpad contents are undefined.
 Registers
 ---------
 
-============ ====== ====== ========================================================
-Offset       Name   Access Description
-============ ====== ====== ========================================================
-0x000        ID            RO, ``0x5746_4E50``
-0x004        VERSION       RO, ``0x0001_0000``
-0x008        CTRL          control
-0x00C        STATUS        RO, state
-0x010        IRQ_STATUS    W1C, interrupt status
-0x014        IRQ_ENABLE    RW, interrupt enables, reset 0
-0x018        JOB_ADDR      RW, address of the next job's first descriptor
-0x01C        JOB_PUSH      WO, pushes a job
-0x020        ERR_INFO      RO, last error
-0x024        JOBS_DONE     RO, jobs completed modulo 2^32, reset 0
-0x030        CONST_TERMS   RO, worst-case term counts
-0x034        CONST_SIZE    RO, sizes
-0x038        CONST_ARRAY   RO, array geometry
-============ ====== ====== ========================================================
+====== =========== ====== ========================================================
+Offset Name        Access Description
+====== =========== ====== ========================================================
+0x000  ID                 RO, ``0x5746_4E50``
+0x004  VERSION            RO, ``0x0001_0000``
+0x008  CTRL               control
+0x00C  STATUS             RO, state
+0x010  IRQ_STATUS         W1C, interrupt status
+0x014  IRQ_ENABLE         RW, interrupt enables, reset 0
+0x018  JOB_ADDR           RW, address of the next job's first descriptor
+0x01C  JOB_PUSH           WO, pushes a job
+0x020  ERR_INFO           RO, last error
+0x024  JOBS_DONE          RO, jobs completed modulo 2^32, reset 0
+0x030  CONST_TERMS        RO, worst-case term counts
+0x034  CONST_SIZE         RO, sizes
+0x038  CONST_ARRAY        RO, array geometry
+====== =========== ====== ========================================================
 
 Reads of write-only fields return 0. Every other offset is unmapped.
 
@@ -177,43 +177,43 @@ A descriptor is 64 bytes, 64-byte aligned. The block reads bytes 0 to 31 and
 writes the status record into bytes 32 to 63 when the layer completes.
 Words are 32-bit little-endian.
 
-====== ======= ====== ======= =====================================================
-Offset Word    Bits   Field   Description
-====== ======= ====== ======= =====================================================
-0x00   LCFG    1:0    OP      0 convolution, 1 depthwise, 2 fully connected
-0x00   LCFG    4      ACT16   input activations are INT16 (else INT8)
-0x00   LCFG    5      WGT16   weights are INT16 (else INT8)
-0x00   LCFG    6      OUT16   output is INT16 (else INT8)
-0x00   LCFG    7      RELU    apply ReLU
-0x00   LCFG    8      POOL    apply 2 by 2 max-pool with stride 2
-0x00   LCFG    9      STRIDE2 stride 2 (else 1)
-0x00   LCFG    10     CASIN   input is the previous layer's output in the scratchpad
-0x00   LCFG    11     CASOUT  output stays in the scratchpad for the next layer
-0x00   LCFG    14:12  KH      kernel height, 1 to 7
-0x00   LCFG    18:16  KW      kernel width, 1 to 7
-0x00   LCFG    21:20  PADT    top padding, 0 to 3
-0x00   LCFG    23:22  PADB    bottom padding
-0x00   LCFG    25:24  PADL    left padding
-0x00   LCFG    27:26  PADR    right padding
-0x04   LSHAPE  9:0    IN_W    input width, 1 to 1023
-0x04   LSHAPE  25:16  IN_H    input height, 1 to 1023
-0x08   LCHAN   13:0   IN_C    input channels (fully connected: input length)
-0x08   LCHAN   29:16  OUT_C   output channels (fully connected: output length)
-0x0C   LTILE   7:0    T       output rows per row tile, even, at least 2
-0x0C   LTILE   15:8   TG      filter groups of 8 per weight tile, at least 1
-0x0C   LTILE   17:16  IN_A    input slot
-0x0C   LTILE   19:18  IN_B    second input slot
-0x0C   LTILE   20     IN_DBL  alternate row tiles between IN_A and IN_B
-0x0C   LTILE   25:24  OUT_A   output slot
-0x0C   LTILE   27:26  OUT_B   second output slot
-0x0C   LTILE   28     OUT_DBL alternate row tiles between OUT_A and OUT_B
-0x10           31:0   IN_ADDR input map address (multiple of 8)
-0x14           31:0   W_ADDR  weight address (multiple of 8)
-0x18           31:0   OUT_ADDR output map address (multiple of 8)
-0x1C   LPITCH  11:0   IN_PITCH input row pitch in 8-byte words
-0x1C   LPITCH  23:12  OUT_PITCH output row pitch in 8-byte words
-0x1C   LPITCH  31:24  OUT_PIX output pixel pitch in 8-byte words
-====== ======= ====== ======= =====================================================
+====== ====== ===== ========= ======================================================
+Offset Word   Bits  Field     Description
+====== ====== ===== ========= ======================================================
+0x00   LCFG   1:0   OP        0 convolution, 1 depthwise, 2 fully connected
+0x00   LCFG   4     ACT16     input activations are INT16 (else INT8)
+0x00   LCFG   5     WGT16     weights are INT16 (else INT8)
+0x00   LCFG   6     OUT16     output is INT16 (else INT8)
+0x00   LCFG   7     RELU      apply ReLU
+0x00   LCFG   8     POOL      apply 2 by 2 max-pool with stride 2
+0x00   LCFG   9     STRIDE2   stride 2 (else 1)
+0x00   LCFG   10    CASIN     input is the previous layer's output in the scratchpad
+0x00   LCFG   11    CASOUT    output stays in the scratchpad for the next layer
+0x00   LCFG   14:12 KH        kernel height, 1 to 7
+0x00   LCFG   18:16 KW        kernel width, 1 to 7
+0x00   LCFG   21:20 PADT      top padding, 0 to 3
+0x00   LCFG   23:22 PADB      bottom padding
+0x00   LCFG   25:24 PADL      left padding
+0x00   LCFG   27:26 PADR      right padding
+0x04   LSHAPE 9:0   IN_W      input width, 1 to 1023
+0x04   LSHAPE 25:16 IN_H      input height, 1 to 1023
+0x08   LCHAN  13:0  IN_C      input channels (fully connected: input length)
+0x08   LCHAN  29:16 OUT_C     output channels (fully connected: output length)
+0x0C   LTILE  7:0   T         output rows per row tile, even, at least 2
+0x0C   LTILE  15:8  TG        filter groups of 8 per weight tile, at least 1
+0x0C   LTILE  17:16 IN_A      input slot
+0x0C   LTILE  19:18 IN_B      second input slot
+0x0C   LTILE  20    IN_DBL    alternate row tiles between IN_A and IN_B
+0x0C   LTILE  25:24 OUT_A     output slot
+0x0C   LTILE  27:26 OUT_B     second output slot
+0x0C   LTILE  28    OUT_DBL   alternate row tiles between OUT_A and OUT_B
+0x10          31:0  IN_ADDR   input map address (multiple of 8)
+0x14          31:0  W_ADDR    weight address (multiple of 8)
+0x18          31:0  OUT_ADDR  output map address (multiple of 8)
+0x1C   LPITCH 11:0  IN_PITCH  input row pitch in 8-byte words
+0x1C   LPITCH 23:12 OUT_PITCH output row pitch in 8-byte words
+0x1C   LPITCH 31:24 OUT_PIX   output pixel pitch in 8-byte words
+====== ====== ===== ========= ======================================================
 
 Bits not listed are ignored. Fully connected layers ignore T, TG, IN_B,
 IN_DBL, OUT_B and OUT_DBL.
@@ -531,31 +531,39 @@ row tiles starts its first load only after that whole output is written.
 Where requests meet
 -------------------
 
-================================== ============================================
-Case                               Outcome
-================================== ============================================
-Two layers name the same slot      the second layer's use waits until the
-                                   first layer has released the slot
-A load and an earlier store overlap the load waits for the store's response
-in SoC memory
-Two stores of the block to one     order of the writes as issued; the later
-address                            store's data remains
-A push to a full queue             refused, IRQ_STATUS.PUSH set, queue kept
-A push during a drain, or while    refused, IRQ_STATUS.PUSH set
-ERROR or ABORT is pending
-JOB_PUSH write and a job start in  the job that starts is the oldest; the push
-the same cycle                     is judged against the queue after the start
-W1C and a new event on one bit     the bit stays set
-ABORT while idle                   IRQ_STATUS.ABORT is set within 8 cycles
-ABORT during an error drain        the drain completes as an abort (ABORT set,
-                                   ERROR not set). If the error is reported
-                                   within 3 cycles after the access phase of
-                                   the abort, ERROR stays set and the abort
-                                   follows (ABORT set).
-APB access during reset            held with PREADY low until the reset releases
-Another SoC master writes a map    the block reads whatever is in memory when
-the block is reading               its burst is served; no ordering is implied
-================================== ============================================
+========================================================= ==============================
+Case                                                      Outcome
+========================================================= ==============================
+Two layers name the same slot                             the second layer's use waits
+                                                          until the first layer has
+                                                          released the slot
+A load and an earlier store overlap in SoC memory         the load waits for the store's
+                                                          response
+Two stores of the block to one address                    order of the writes as issued;
+                                                          the later store's data remains
+A push to a full queue                                    refused, IRQ_STATUS.PUSH set,
+                                                          queue kept
+A push during a drain, or while ERROR or ABORT is pending refused, IRQ_STATUS.PUSH set
+JOB_PUSH write and a job start in the same cycle          the job that starts is the
+                                                          oldest; the push is judged
+                                                          against the queue after the
+                                                          start
+W1C and a new event on one bit                            the bit stays set
+ABORT while idle                                          IRQ_STATUS.ABORT is set within
+                                                          8 cycles
+ABORT during an error drain                               the drain completes as an
+                                                          abort (ABORT set, ERROR not
+                                                          set). If the error is reported
+                                                          within 3 cycles after the
+                                                          access phase of the abort,
+                                                          ERROR stays set and the abort
+                                                          follows (ABORT set).
+APB access during reset                                   held with PREADY low until the
+                                                          reset releases
+Another SoC master writes a map the block is reading      the block reads whatever is in
+                                                          memory when its burst is
+                                                          served; no ordering is implied
+========================================================= ==============================
 
 Errors, abort and interrupts
 ----------------------------

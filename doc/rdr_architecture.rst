@@ -214,22 +214,22 @@ reserves 16 of them, and a burst is issued only while 16 more are free, so
 response, which is never later than that beat's delivery, and the beats of a
 failed burst are still delivered with their destination and last flag.
 
-================================ ====== =====================================
-Signal                           Width  Meaning
-================================ ====== =====================================
-``seq_rd_valid``, ``dma_rd_ready`` 1    command handshake
-``seq_rd_addr``                  32     first byte, a multiple of 8
-``seq_rd_beats``                 8      beats, 1 to 255
-``seq_rd_dest``                  2      0 descriptor, 1 window table, 2 ADC
-``dma_rd_data_valid``            1      beat valid
-``dma_rd_data``                  64     beat
-``dma_rd_data_dest``             2      destination of the beat
-``dma_rd_data_last``             1      last beat of its command
-``seq_rd_data_ready``            1      sequencer takes a descriptor beat
-``win_rd_data_ready``            1      window unit takes a table or ADC beat
-``dma_rd_err``                   1      pulse, a read response was not OKAY
-``dma_rd_err_dest``              2      destination of that burst
-================================ ====== =====================================
+================================== ====== =====================================
+Signal                             Width  Meaning
+================================== ====== =====================================
+``seq_rd_valid``, ``dma_rd_ready`` 1      command handshake
+``seq_rd_addr``                    32     first byte, a multiple of 8
+``seq_rd_beats``                   8      beats, 1 to 255
+``seq_rd_dest``                    2      0 descriptor, 1 window table, 2 ADC
+``dma_rd_data_valid``              1      beat valid
+``dma_rd_data``                    64     beat
+``dma_rd_data_dest``               2      destination of the beat
+``dma_rd_data_last``               1      last beat of its command
+``seq_rd_data_ready``              1      sequencer takes a descriptor beat
+``win_rd_data_ready``              1      window unit takes a table or ADC beat
+``dma_rd_err``                     1      pulse, a read response was not OKAY
+``dma_rd_err_dest``                2      destination of that burst
+================================== ====== =====================================
 
 Write engine
 ~~~~~~~~~~~~
@@ -249,73 +249,73 @@ burst has no address yet, takes and drops every returning read beat, sends
 every beat of the write bursts already addressed, and raises neither error
 pulse. ``dma_idle`` rises once every response has returned.
 
-========================================== ====== =================================
-Signal                                     Width  Meaning
-========================================== ====== =================================
-``pow_wr_valid``, ``dma_pow_wr_ready``     1      map row command
-``pow_wr_addr``, ``pow_wr_beats``          32, 8
-``pow_wdata_valid``, ``dma_pow_wdata_ready`` 1    map row data
-``pow_wdata``                              64
-``ang_wr_valid``, ``dma_ang_wr_ready``     1      record command, one beat
-``ang_wr_addr``, ``ang_wdata``             32, 64 record address and data
-``seq_wr_valid``, ``dma_seq_wr_ready``     1      status record command, 4 beats
-``seq_wr_addr``                            32
-``seq_wdata_valid``, ``dma_seq_wdata_ready`` 1    status record data
-``seq_wdata``                              64
-``dma_wr_idle``                            1      no write command queued and
-                                                  no write response outstanding
-``dma_wr_err``                             1      pulse, a write response was not
-                                                  OKAY
-``dma_idle``                               1      nothing queued or outstanding
-``seq_dma_flush``                          1      level, drop queued commands and
-                                                  retire outstanding bursts
-========================================== ====== =================================
+============================================ ====== =================================
+Signal                                       Width  Meaning
+============================================ ====== =================================
+``pow_wr_valid``, ``dma_pow_wr_ready``       1      map row command
+``pow_wr_addr``, ``pow_wr_beats``            32, 8
+``pow_wdata_valid``, ``dma_pow_wdata_ready`` 1      map row data
+``pow_wdata``                                64
+``ang_wr_valid``, ``dma_ang_wr_ready``       1      record command, one beat
+``ang_wr_addr``, ``ang_wdata``               32, 64 record address and data
+``seq_wr_valid``, ``dma_seq_wr_ready``       1      status record command, 4 beats
+``seq_wr_addr``                              32
+``seq_wdata_valid``, ``dma_seq_wdata_ready`` 1      status record data
+``seq_wdata``                                64
+``dma_wr_idle``                              1      no write command queued and
+                                                    no write response outstanding
+``dma_wr_err``                               1      pulse, a write response was not
+                                                    OKAY
+``dma_idle``                                 1      nothing queued or outstanding
+``seq_dma_flush``                            1      level, drop queued commands and
+                                                    retire outstanding bursts
+============================================ ====== =================================
 
 Datapath
 ~~~~~~~~
 
-================================ ====== ==========================================
-Signal                           Width  Meaning
-================================ ====== ==========================================
-``seq_desc``                     640    running frame's descriptor
-``seq_fft_log2m``                4      FFT size of the pass
-``seq_fft_mask``                 8      FFT scaling of the pass
-``win_fft_valid``                1      sample into the FFT
-``win_fft_re``, ``win_fft_im``   16     sample
-``win_fft_tag``                  16     tag
-``fft_out_valid``                1      output sample
-``fft_out_re``, ``fft_out_im``   16     output
-``fft_out_bin``                  8      natural bin index
-``fft_out_tag``                  16     tag of its transform
-``fft_out_last``                 1      last output of its transform
-``fft_sat_count``                5      saturations in this cycle
-``win_sat_count``                2      saturations in this cycle
-``cube_dop_valid``               1      Doppler column sample to the window unit
-``cube_dop_data``                32     ``{Q, I}``
-``cube_dop_k``                   6      chirp index within the column
-``cube_dop_tag``                 16     Doppler tag of the column
-``pow_row_free``                 1      pulse, one row buffer half freed
-``ang_cube_rd_valid``            1      angle read of one cell
-``ang_cube_rd_r``                8      range bin
-``ang_cube_rd_d``                6      Doppler bin
-``cube_ang_valid``               1      the C samples, two cycles later
-``cube_ang_data``                128    channel c in bits 32c + 31 to 32c
-``ang_win_valid``                1      angle sample to the window unit
-``ang_win_data``                 32     ``{Q, I}``
-``ang_win_chan``                 2      its channel
-``ang_win_pad``                  1      a padding zero, not multiplied
-``ang_win_tag``                  16     angle tag
-``cfar_map_rd_valid``            1      map memory read
-``cfar_map_rd_addr``             12     ``r D + d``
-``pow_map_rd_data``              16     data, two cycles later
-``cfar_det_valid``, ``ang_det_ready`` 1 detection FIFO output
-``cfar_det_r``                   8      range bin
-``cfar_det_d``                   6      Doppler bin
-``cfar_det_power``               16     L
-``cfar_det_margin``              16     MARGIN
-``cfar_found``                   16     detections found so far
-``ang_written``                  9      records handed to the DMA
-================================ ====== ==========================================
+===================================== ====== ==========================================
+Signal                                Width  Meaning
+===================================== ====== ==========================================
+``seq_desc``                          640    running frame's descriptor
+``seq_fft_log2m``                     4      FFT size of the pass
+``seq_fft_mask``                      8      FFT scaling of the pass
+``win_fft_valid``                     1      sample into the FFT
+``win_fft_re``, ``win_fft_im``        16     sample
+``win_fft_tag``                       16     tag
+``fft_out_valid``                     1      output sample
+``fft_out_re``, ``fft_out_im``        16     output
+``fft_out_bin``                       8      natural bin index
+``fft_out_tag``                       16     tag of its transform
+``fft_out_last``                      1      last output of its transform
+``fft_sat_count``                     5      saturations in this cycle
+``win_sat_count``                     2      saturations in this cycle
+``cube_dop_valid``                    1      Doppler column sample to the window unit
+``cube_dop_data``                     32     ``{Q, I}``
+``cube_dop_k``                        6      chirp index within the column
+``cube_dop_tag``                      16     Doppler tag of the column
+``pow_row_free``                      1      pulse, one row buffer half freed
+``ang_cube_rd_valid``                 1      angle read of one cell
+``ang_cube_rd_r``                     8      range bin
+``ang_cube_rd_d``                     6      Doppler bin
+``cube_ang_valid``                    1      the C samples, two cycles later
+``cube_ang_data``                     128    channel c in bits 32c + 31 to 32c
+``ang_win_valid``                     1      angle sample to the window unit
+``ang_win_data``                      32     ``{Q, I}``
+``ang_win_chan``                      2      its channel
+``ang_win_pad``                       1      a padding zero, not multiplied
+``ang_win_tag``                       16     angle tag
+``cfar_map_rd_valid``                 1      map memory read
+``cfar_map_rd_addr``                  12     ``r D + d``
+``pow_map_rd_data``                   16     data, two cycles later
+``cfar_det_valid``, ``ang_det_ready`` 1      detection FIFO output
+``cfar_det_r``                        8      range bin
+``cfar_det_d``                        6      Doppler bin
+``cfar_det_power``                    16     L
+``cfar_det_margin``                   16     MARGIN
+``cfar_found``                        16     detections found so far
+``ang_written``                       9      records handed to the DMA
+===================================== ====== ==========================================
 
 Power control
 -------------
