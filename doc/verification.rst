@@ -690,7 +690,10 @@ inflight_err_hang            three jobs, then DECERR on the record of layer
                              with one more job queued
 peek_err_cascade             SLVERR on the descriptor of layer 1 of a
                              four-layer cascade, which layer 0 reads ahead,
-                             then the same chain again (known failure)
+                             then the same chain again
+casin_check_err              ALIGN on the CASIN layer of a two-layer
+                             cascade with slow write responses, then a
+                             correct chain on the same slots
 ============================ ==============================================
 
 The three ``_stop`` cases run one job of two 3x3 convolutions with padding
@@ -725,12 +728,24 @@ descriptor of layer 1, which layer 0 reads ahead for its own check. Layer 0
 must complete with its status record, ERR_INFO must give code 0x01 for layer
 1 of job 0, IRQ_STATUS.ERROR must be set alone with STATUS idle, and the same
 chain pushed on the same slots after IRQ_STATUS is cleared must complete.
-The case fails on a known issue. The block keeps slot 1, the output slot of
-layer 0, in use for layer 1 until the error drain ends, although layer 1
-never starts, so the bank sleep checker stops the run 4 cycles after the
-status record of layer 0 is addressed. If you raise the error limit with the
-plusarg ``+verilator+error+limit+100``, the rest of the run passes the
-testbench and the checker.
+Layer 1 never starts, so slot 1, the output slot of layer 0, must leave use
+one cycle after layer 0 ends rather than at the end of the drain. The
+slot-use checker (``wf_cmd_hold_chk.sv``, bound to ``wf_cmd_stat``) and the
+bank sleep checker fail the run otherwise.
+
+``casin_check_err`` runs two of these layers as one job with CTRL.PWR_EN
+set, on the memory of the ``inflight_`` cases with each write response 200
+cycles after the burst's last beat. Layer 1, the CASIN layer, has its W_ADDR
+4 bytes off the 8-byte grid, so it fails its own check with ALIGN (0x17).
+ERR_INFO must give code 0x17 for layer 1 of job 0, IRQ_STATUS.ERROR must be
+set alone with STATUS idle and JOBS_DONE 0, and layer 0 must write its
+status record while nothing is stored. The drain waits about 220 cycles
+after layer 0 ends for the response to that record, and slot 1 must leave
+use one cycle after layer 0 ends. Only the slot-use checker can see a late
+release here, because the write monitor has decoded the descriptor of layer
+1 and keeps that layer open, naming slot 1, until the drain ends. A correct
+chain of the same shape is then pushed on the same slots and must complete
+with its output and records exact, while ERR_INFO keeps the error.
 
 Random jobs
 ~~~~~~~~~~~

@@ -1104,6 +1104,37 @@ def peek_err_cascade():
     return c
 
 
+CHECK_ERR_WRITE_DELAY = 200
+
+
+@case("casin_check_err")
+def casin_check_err():
+    c = Case("casin_check_err", 157, INFLIGHT_LATENCIES)
+
+    # Move the weights of the CASIN layer off the 8-byte grid, so its own check fails
+    producer, consumer = inflight_chain(c, 2)
+    misaligned = variant(consumer, w_addr=consumer.w_addr + 4)
+    failing = c.add_job([producer, misaligned])
+    error = c.err_info
+    assert failing["codes"] == [0, 0x17] and error == 0x17 | 1 << 8 | failing["number"] << 24
+    assert c.jobs_done == 0
+    fresh = c.add_job(inflight_chain(c, 2), phase=1)
+    c.finish()
+
+    # Run the failing job with PWR_EN set, which CTRL_RUN includes
+    slow_write_start(c, CHECK_ERR_WRITE_DELAY)
+    c.push(failing)
+    c.wait_irq(0x2, err_info=error)
+    c.line(f"apb_rd {REG_STATUS:03x} 0 77")
+    c.line(f"apb_rd {REG_JOBS_DONE:03x} 0 ffffffff")
+
+    # Run a correct chain on the same slots once ERROR is cleared. ERR_INFO keeps the error.
+    c.push(fresh)
+    c.wait_irq(0x1, err_info=error)
+    c.finish_script(jobs_done=1)
+    return c
+
+
 @case("push_refused")
 def push_refused():
     c = Case("push_refused", 143)
