@@ -309,12 +309,15 @@ never closes on the tail of the previous pass. The control pipeline, the
 drain registers and the drain flag run on the free clock. ``wf_pwr`` puts a
 bank macro to sleep when no slot of a running layer touches it, one cycle
 after the slot-use flags from the command processor fall, and wakes it one
-cycle after they rise. The output slot of a CASOUT layer stays in use after
-the layer ends, until the CASIN layer that follows it ends, so the map is
-kept awake for its consumer. Once an error is recorded for the consumer or
-an earlier layer, the consumer never ends normally, and the slot is released
-one cycle after the error is recorded or after the producer ends, whichever
-comes later.
+cycle after they rise. After a CASOUT layer ends, its output slot stays in
+use until a CASIN layer that reads the slot ends, which is normally the
+consumer of the map. When the producer starts before the previous layer,
+which reads the same slot, has ended, that layer's end releases the slot,
+and the map sleeps until its consumer starts. A sleeping macro keeps its
+contents, so no data is lost. The slot is also released once an error is
+recorded for the consumer or an earlier layer, because such a consumer never
+ends normally. It then leaves use when the producer ends or one cycle after
+the error is recorded, whichever is later.
 
 Status records
 --------------

@@ -287,13 +287,16 @@ covers it.
        ``unit-cmd``; tag window assertions of ``wf_cmd_chk``
    * - C9
      - A 4-layer cascade whose look-ahead read of layer 1's descriptor gets
-       SLVERR keeps layer 0's output slot powered for layer 1, which never
-       starts, until the drain clears the block. The bank-sleep checker
-       stops the run.
+       SLVERR kept layer 0's output slot powered for layer 1, which never
+       starts, until the drain cleared the block. A 2-layer cascade whose
+       consumer fails its check with ALIGN did the same, about 220 cycles
+       with write responses 200 cycles late.
      - Low
-     - None yet. The macros stay awake only until the drain ends and no data
-       is affected. Listed in the known issues.
-     - ``peek_err_cascade`` (regression list, fails)
+     - Each slot held for a cascade keeps the tag of its consumer, and the
+       hold is dropped once an error is recorded at or before that tag, so
+       the slot falls when the producer ends.
+     - ``peek_err_cascade``, ``casin_check_err``; ``unit-cmd``; slot-use
+       checker ``wf_cmd_hold_chk``
 
 Radar chain
 -----------

@@ -1320,6 +1320,13 @@ Checker                    Bound to         Assertions
                                             dropped, a retiring record is the
                                             oldest, ``fetch_tag`` at most 8
                                             ahead of ``retire_tag``
+``wf_cmd_hold_chk.sv``     ``wf_cmd_stat``  the slot-use flags equal, in every
+                                            cycle, the slots named by running
+                                            layers plus the output slot of
+                                            each ended CASOUT layer until a
+                                            CASIN layer reading it ends,
+                                            unless its consumer is at or after
+                                            the recorded error
 ========================== ================ ====================================
 
 The DMA checkers compare counts after the last clear and stop comparing

@@ -274,7 +274,7 @@ module wf_cmd_stat (
       ({4{start_ctx[LCTX_IN_DBL_LSB]}} & (4'b0001 << start_in_b)) |
       ({4{start_ctx[LCTX_OUT_DBL_LSB]}} & (4'b0001 << start_out_b));
 
-  // Keep a cascaded map powered until its consumer ends
+  // Keep a cascaded map powered until a layer reading its slot ends
   wire [SPAD_ACT_SLOTS-1:0] hold_set = (start_valid && start_cas_out) ? (4'b0001 << start_out_a) : 4'b0000;
   wire [SPAD_ACT_SLOTS-1:0] hold_clear = (end_go && ent_cas_in[end_ptr]) ? (4'b0001 << ent_in_a[end_ptr]) : 4'b0000;
 

@@ -238,11 +238,13 @@ found by a probe or by reading the design.
   count a store in flight as complete makes it fire in `chain3_fence`, but
   faults that send a load before its store's first address are caught only
   by the output check.
-- After a failed look-ahead read of a CASIN layer's descriptor, the
-  producer's output slot stays powered for the consumer that never starts,
-  until the error drain ends. No data is affected, but the bank-sleep
-  checker stops the run, so `peek_err_cascade` fails and runs only in the
-  regression list (design review C9).
+- The hold that keeps a CASOUT layer's output slot awake after the layer
+  ends is released by the end of any CASIN layer reading the slot, not
+  only by the end of its consumer. When the producer starts before the previous layer, which reads the
+  same slot, has ended, the map sleeps from the producer's end until its
+  consumer starts (in `inflight_ok_12`, slot 1 from cycle 594 to 1423).
+  A sleeping macro keeps its contents, so results are exact, and the
+  slot-use checker models the release as the design makes it.
 - A held status record in `wf_cmd_stat` is loaded or cleared on the DMA's
   ready alone, even while the full response tracker keeps valid low. The
   limit of 8 layers in flight leaves no room for a record while the tracker
