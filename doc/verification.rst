@@ -911,6 +911,14 @@ abort                 abort done only after the outstanding responses, no job
                       done, then the stored layers again from tag 0
 ===================== =========================================================
 
+Five more cases follow ``cmd_act_slot_use`` for the output slot of a CASOUT
+layer, with write responses 200 cycles late. When the consumer's descriptor
+read or check fails, or the producer's record fails while the consumer waits
+for its own read ahead, the slot must be clear 4 cycles after the later of
+the producer's ``post_layer_done`` and the rise of ``cmd_draining`` and stay
+clear until the drain's clear, and when a layer after the consumer fails it
+must stay in use until the consumer ends.
+
 Cover points
 ~~~~~~~~~~~~
 

@@ -248,6 +248,9 @@ module tb_cmd;
   bit st_hold = 1'b0;
   logic [31:0] wr_err_addr = 32'hFFFF_FFF0;
   logic [31:0] rd_err_addr = 32'hFFFF_FFF0;
+  int response_lag = 0;
+  bit desc_hold = 1'b0;
+  logic [31:0] desc_hold_addr = 32'hFFFF_FFF0;
 
   // Descriptor model and reference
 
@@ -1018,6 +1021,14 @@ module tb_cmd;
         automatic int ticket = c[RCMD_TICKET_LSB+:RCMD_TICKET_W];
         automatic logic [7:0] fence = c[RCMD_FENCE_LSB+:RCMD_FENCE_W];
         automatic bit dropped = 1'b0;
+
+        // Set a withheld descriptor aside
+        if (kind == RCMD_DESC && desc_hold && c[RCMD_ADDR_LSB+:RCMD_ADDR_W] == desc_hold_addr) begin
+          desc_held_cmd = c;
+          desc_held = 1'b1;
+          continue;
+        end
+
         rd_busy = 1'b1;
         if (kind == RCMD_ACT || kind == RCMD_FCIN) begin
           while (!dropped) begin
@@ -1077,6 +1088,34 @@ module tb_cmd;
     end
   end
 
+  // The withheld descriptor waits, also through a flush, until the case lets it go. Its answer
+  // then passes every read taken after it, which the read engine of the block, with in-order
+  // responses, never does.
+  logic [RCMD_W-1:0] desc_held_cmd;
+  bit desc_held = 1'b0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (desc_held && !desc_hold) begin
+        automatic logic [31:0] a = desc_held_cmd[RCMD_ADDR_LSB+:RCMD_ADDR_W];
+        repeat (rnd(1, delay_max)) @(posedge clk);
+        if (!cmd_flush && a == rd_err_addr) begin
+          dma_rd_err     <= 1'b1;
+          dma_rd_err_tag <= desc_held_cmd[RCMD_TAG_LSB+:RCMD_TAG_W];
+          @(posedge clk);
+          dma_rd_err <= 1'b0;
+        end else if (!cmd_flush) begin
+          for (int i = 0; i < 8; i++) dma_desc_data[32*i+:32] <= mem_read(a + 32'(4 * i));
+          dma_desc_valid <= 1'b1;
+          @(posedge clk);
+          dma_desc_valid <= 1'b0;
+        end
+        desc_held = 1'b0;
+      end
+    end
+  end
+
   // DMA write model: stores in command order, status records on their own channel, and
   // one response per cycle in the order the two channels finish
 
@@ -1127,6 +1166,7 @@ module tb_cmd;
           dma_act_release[slot] <= 1'b0;
           repeat (rnd(1, delay_max)) @(posedge clk);
           if (slow_drain) repeat (40) @(posedge clk);
+          repeat (response_lag) @(posedge clk);
           if (!cmd_flush) done_q.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b0});
         end
         wr_busy = 1'b0;
@@ -1146,6 +1186,7 @@ module tb_cmd;
         for (int i = 0; i < 8; i++) mem[a+32'(4*i)] = c[WCMD_DATA_LSB+32*i+:32];
         repeat (rnd(1, delay_max)) @(posedge clk);
         if (slow_drain) repeat (40) @(posedge clk);
+        repeat (response_lag) @(posedge clk);
         if (!cmd_flush) begin
           if (st_hold) st_held.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b1});
           else done_q.push_back('{c[WCMD_TAG_LSB+:WCMD_TAG_W], a == wr_err_addr, 1'b1});
@@ -1242,7 +1283,7 @@ module tb_cmd;
       seq_rd_floor = 0;
     end
     dma_idle <= (rq.size() == 0) && !rd_busy && (wq.size() == 0) && !wr_busy && (sq.size() == 0) &&
-        !st_busy && (done_q.size() == 0) && (st_held.size() == 0) && !dma_hold_busy;
+        !st_busy && (done_q.size() == 0) && (st_held.size() == 0) && !dma_hold_busy && !desc_held;
   end
 
   // Compute and post-processor model
@@ -1856,6 +1897,161 @@ module tb_cmd;
     ref_reset();
   endtask
 
+  // Cascaded map release
+
+  // The flag of a released map must be clear this many cycles after the later of the
+  // producer's post_layer_done and the rise of cmd_draining. The block takes
+  // post_layer_done through a register, so the layer ends a cycle later, and cmd_draining
+  // rises as the error is recorded. The rule adds one cycle, and the bound leaves two more
+  // as margin.
+  localparam int HOLD_BOUND = 4;
+
+  // Follow the producer's output slot up to the drain's clear. The map is released at the
+  // later of the producer's end and the recorded error, or with kept at the consumer's end
+  // (its post_layer_done and last store response). The slot must be in use before the
+  // release and clear from the bound on.
+  task automatic watch_hold(input int slot, input int producer, input int consumer,
+                            input bit kept, input string what);
+    int producer_end = -1;
+    int consumer_end = -1;
+    int error_at = -1;
+    int release_at = -1;
+    int fell = -1;
+    int late_from = -1;
+    int late_to = -1;
+    int waited = 0;
+    int consumer_stores = 0;
+    bit consumer_done = 1'b0;
+    bit gap = 1'b0;
+
+    while (!cmd_clear && waited < JOB_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+
+      // Mark the ends and the error
+      if (post_layer_done && post_layer_done_tag == 4'(producer) && producer_end < 0) begin
+        producer_end = cycle;
+        if (!cmd_act_slot_use[slot])
+          fail($sformatf("%s: slot %0d not in use as its producer ends", what, slot));
+      end
+      if (cmd_wr_valid && dma_wr_ready && !cmd_flush &&
+          cmd_wr_cmd[WCMD_TAG_LSB+:WCMD_TAG_W] == 4'(consumer))
+        consumer_stores++;
+      if (dma_wr_done && !dma_wr_done_status && dma_wr_done_tag == 4'(consumer)) consumer_stores--;
+      if (post_layer_done && post_layer_done_tag == 4'(consumer)) consumer_done = 1'b1;
+      if (consumer_done && consumer_stores == 0 && consumer_end < 0) consumer_end = cycle;
+      if (cmd_draining && error_at < 0) error_at = cycle;
+
+      // Find the release
+      if (producer_end >= 0 && release_at < 0) begin
+        if (kept) begin
+          if (consumer_end >= 0) release_at = consumer_end;
+        end else if (error_at >= 0) begin
+          release_at = (error_at > producer_end) ? error_at : producer_end;
+        end
+      end
+
+      // Check the flag
+      if (producer_end >= 0 && (release_at < 0 || cycle < release_at) &&
+          !cmd_act_slot_use[slot] && !gap) begin
+        gap = 1'b1;
+        fail($sformatf("%s: slot %0d clear %0d cycles after the producer's end, before its release",
+                       what, slot, cycle - producer_end));
+      end
+      if (release_at >= 0 && cycle >= release_at) begin
+        if (!cmd_act_slot_use[slot] && fell < 0) fell = cycle;
+        if (cmd_act_slot_use[slot] && cycle >= release_at + HOLD_BOUND) begin
+          if (late_from < 0) late_from = cycle;
+          late_to = cycle;
+        end
+      end
+    end
+
+    // Report the release
+    if (waited >= JOB_TIMEOUT) fail($sformatf("%s: no clear after %0d cycles", what, waited));
+    else if (producer_end < 0) fail($sformatf("%s: producer of tag %0d never ended", what, producer));
+    else if (release_at < 0 && kept) fail($sformatf("%s: consumer never ended", what));
+    else if (release_at < 0) fail($sformatf("%s: no error recorded", what));
+    else if (late_from >= 0) begin
+      string point = "later of the producer's end and the recorded error";
+      if (kept) point = "consumer's end";
+      fail($sformatf(
+           "%s: slot %0d in use from cycle %0d to %0d, up to %0d cycles after the %s (cycle %0d), bound %0d",
+           what,
+           slot,
+           late_from,
+           late_to,
+           late_to - release_at,
+           point,
+           release_at,
+           HOLD_BOUND
+           ));
+    end else begin
+      string times = $sformatf("%0d cycles after the producer's end, %0d after cmd_draining rose",
+                               fell - producer_end, fell - error_at);
+      if (kept) times = {times, $sformatf(", %0d after the consumer's end", fell - consumer_end)};
+      $display("[%0d]   slot %0d fell %s", cycle, slot, times);
+    end
+  endtask
+
+  // Error report of a failed job
+  task automatic check_report(input job_t job, input int layer, input logic [7:0] code,
+                              input int done0, input int err0, input logic [31:0] jobs_done0,
+                              input string what);
+    if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
+    if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
+    else if (last_err_code != code || last_err_layer != 8'(layer) || last_err_job != 8'(job.num))
+      fail($sformatf(
+           "%s: error code %h layer %0d job %0d, expected %h layer %0d job %0d",
+           what,
+           last_err_code,
+           last_err_layer,
+           last_err_job,
+           code,
+           layer,
+           job.num
+           ));
+    expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, {8'(job.num), 8'd0, 8'(layer), code}, "ERR_INFO");
+    expect_reg(REG_IRQ_STATUS, 32'd1 << IRQ_ERROR_BIT, 32'd1 << IRQ_ERROR_BIT, "IRQ_STATUS.ERROR");
+    expect_reg(REG_JOBS_DONE, 32'hFFFF_FFFF, jobs_done0, "JOBS_DONE");
+
+    // A record that got the error response holds whatever the memory kept
+    for (int i = 0; i < job.count; i++)
+    if (!(i == layer && code == CODE_AXI_WR)) check_status(job, i, i < layer);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+  endtask
+
+  // Cascade job with slow write responses
+  task automatic run_hold(input desc_t layers[$], input int layer, input logic [7:0] code,
+                          input bit kept, input string what);
+    job_t job;
+    int producer = ref_tag;
+    int done0 = ev_job_done;
+    int err0 = ev_error;
+    logic [31:0] jobs_done0;
+    apb_read(REG_JOBS_DONE, jobs_done0);
+    response_lag = 200;
+    fork
+      watch_hold(layers[0].out_a, producer, (producer + 1) % 16, kept, what);
+      begin
+        push_job(layers, job);
+        if (job.fail_layer >= 0 && (job.fail_layer != layer || job.fail_code != code))
+          fail($sformatf("%s: rules give code %h on layer %0d, case meant %h on layer %0d", what,
+                         job.fail_code, job.fail_layer, code, layer));
+        wait_quiet(what);
+      end
+    join
+    response_lag = 0;
+    check_report(job, layer, code, done0, err0, jobs_done0, what);
+  endtask
+
+  // Release the withheld descriptor
+  task automatic let_go(input string what);
+    if (!desc_held) fail($sformatf("%s: no read of the descriptor at %h withheld", what,
+                                   desc_hold_addr));
+    desc_hold = 1'b0;
+  endtask
+
   // Tests
 
   initial begin
@@ -1864,6 +2060,7 @@ module tb_cmd;
     desc_t d, e;
     desc_t layers[$];
     job_t  job;
+    int    producer;
 
     ref_reset();
     foreach (mon_steps[i]) stat_clear(i);
@@ -2381,6 +2578,64 @@ module tb_cmd;
     layers.push_back(d);
     layers.push_back(e);
     run_read_error(layers, job_base + 32'd64, 1, "look-ahead descriptor read error");
+
+    // Output slot of a cascade producer
+    $display("[%0d] cascaded map, read error on the consumer's descriptor", cycle);
+    layers.delete();
+    for (int i = 0; i < 2; i++) layers.push_back(chain_layer(i, 2));
+    rd_err_addr = job_base + 32'd64;
+    run_hold(layers, 1, CODE_AXI_RD, 1'b0, "map of a consumer whose descriptor read failed");
+    rd_err_addr = 32'hFFFF_FFF0;
+
+    $display("[%0d] cascaded map, consumer fails its check", cycle);
+    layers[1].wgt_addr = 32'h0002_0004;
+    run_hold(layers, 1, CODE_ALIGN, 1'b0, "map of a consumer that fails its check");
+
+    // The consumer is CASOUT and its check waits for a read ahead that the DMA model withholds
+    $display("[%0d] cascaded map, producer's record error while the consumer waits", cycle);
+    layers.delete();
+    for (int i = 0; i < 3; i++) layers.push_back(chain_layer(i, 3));
+    desc_hold_addr = job_base + 32'd128;
+    desc_hold = 1'b1;
+    wr_err_addr = job_base + DESC_STAT_OFFSET;
+    fork
+      run_hold(layers, 0, CODE_AXI_WR, 1'b0, "map of a waiting consumer after a record error");
+      begin
+        // Keep the drain open well past the error
+        while (!cmd_flush) @(posedge clk);
+        repeat (200) @(posedge clk);
+        let_go("record error");
+      end
+    join
+    wr_err_addr = 32'hFFFF_FFF0;
+
+    $display("[%0d] cascaded map kept through a check error after its consumer", cycle);
+    layers.delete();
+    for (int i = 0; i < 2; i++) layers.push_back(chain_layer(i, 2));
+    layers.push_back(small_layer(2));
+    layers[2].wgt_addr = 32'h0002_0004;
+    run_hold(layers, 2, CODE_ALIGN, 1'b1, "map kept through a later check error");
+
+    // The consumer is CASOUT and waits for its own read ahead, so that for a while only the
+    // kept map names the slot
+    $display("[%0d] cascaded map kept through a read error before its consumer starts", cycle);
+    layers.delete();
+    for (int i = 0; i < 3; i++) layers.push_back(chain_layer(i, 3));
+    desc_hold_addr = job_base + 32'd128;
+    desc_hold = 1'b1;
+    rd_err_addr = desc_hold_addr;
+    producer = ref_tag;
+    fork
+      run_hold(layers, 2, CODE_AXI_RD, 1'b1, "map kept through a later read error");
+      begin
+        // Fail the read ahead once the map is kept for a consumer that has not started
+        while (!(post_layer_done && post_layer_done_tag == 4'(producer))) @(posedge clk);
+        repeat (100) @(posedge clk);
+        let_go("later read error");
+      end
+    join
+    rd_err_addr = 32'hFFFF_FFF0;
+    desc_hold_addr = 32'hFFFF_FFF0;
 
     // Tag window, with the status record responses withheld
     $display("[%0d] twelve stored layers at the tag window edge", cycle);
