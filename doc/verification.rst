@@ -287,9 +287,20 @@ a value taken from the design. Cycles count from the JOB_PUSH access phase.
 * The memory of the testbench asserts its ready and valid flags at random
   with 80% probability, and the model uses the mean rate. Read addresses of
   the same layer then move by up to 8 cycles from case to case, and on layers
-  shorter than about 500 cycles this alone moves TOTAL by up to 3%. The
-  extra 3 cycles of a queued row are applied only with every flag high,
-  because the specification traced them only there.
+  shorter than about 500 cycles this alone moves TOTAL by up to 3%. A layer
+  of 100 to 120 cycles whose first step waits for a 24-beat weight load
+  moves by -2 to +10 cycles, up to 10% (24 runs of four cascaded 1x1 layers
+  at ``axi 40 80``, where the same chain with every flag high is within one
+  cycle). The extra 3 cycles of a queued row are applied only with every
+  flag high, because the specification traced them only there.
+* A stored layer's TOTAL ends 2 cycles after the write response of its last
+  store, where the model ends it at the response, and the specification
+  gives no latency for that step. The model also waits ``store_lead``
+  between the reads of two rows that are both complete when the store
+  reaches them, where the design reads them back to back. The two cancel
+  when the last store holds two rows. With a single row in the last row tile
+  the model is short (``odd_height_r10`` layer 0, 2515 against 2512 at
+  ``axi 40 100``).
 * Some rules depend on data that the model does not follow, and are left
   out: a bank conflict between an operand read and the post-processor
   (``post_bank``), and read beats that queue in the read buffer while the
@@ -1028,40 +1039,44 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make targets`` (``JOBS=2``, 21
-minutes on a shared eight-core machine while two unit layouts ran, build
-included). It ran 355 cases. The 200 random seeds, the 40 seeds with a
+The figures below are from one run of ``make targets`` (``JOBS=2``, 15
+minutes on a shared eight-core machine while a unit layout ran, build
+included). It ran 356 cases. The 200 random seeds, the 40 seeds with a
 failing transfer and the 40 seeds with many layers in flight give no layer
 records and count only towards bit-exact output, and the other cases give
-176 layers with a model TOTAL under a tolerance and 284 conv layers.
-``peek_err_cascade`` fails on a known issue (the bank-sleep checker stops
-it), so the script counts it as not exact and its 5 layers as over.
+176 layers with a model TOTAL under a tolerance and 289 conv layers.
 
 ================== =========== ============================================
 Target             Verdict     Measured
 ================== =========== ============================================
-Bit-exact output   missed      354 of 355 cases, all but
-                               ``peek_err_cascade``
-Layer cycles       missed      171 of 176 layers within 3%, worst 2.7%
-                               (``fc_ignored_fields`` layer 0.0 and
-                               ``corner_min_values`` layer 0.1); the 5
-                               others are those of ``peek_err_cascade``
-DMA stalls         missed      184 of 284 conv layers over, worst 72.4%
+Bit-exact output   met         356 of 356 cases
+Layer cycles       missed      175 of 176 layers within 3%; layer 1.3 of
+                               ``peek_err_cascade`` is 5.8% over (128
+                               against 121 cycles)
+DMA stalls         missed      189 of 289 conv layers over, worst 72.4%
                                (``chain6_1x1`` layer 0.4), 4.2% of all
                                conv cycles: 3.8% before the first step of
                                a layer and 0.4% after it
 PE toggles         met         59.2% (261,930,334 against 442,512,865)
 ================== =========== ============================================
 
-The worst layers against the model are the first fully connected layer of
-``fc_ignored_fields`` (+2.7%) and layer 0.1 of ``corner_min_values``
-(+2.7%), a short a16w16o16 layer whose TOTAL moves with the random ready
+Layer 1.3 of ``peek_err_cascade`` is the last of four cascaded 1x1 layers
+of 121 cycles in the model. Its first step waits for its 24-beat weight
+load, whose beats took 37 cycles in this run against 30 at the memory's
+mean rate, and every later event of the layer moves with them. The same
+job run alone at other memory seeds gives 120 to 124 cycles, so this is the
+effect of random read timing on short layers (see Where the model is not
+exact), not of the error drain before it.
+
+The other worst layers against the model are the first fully connected
+layer of ``fc_ignored_fields`` (+2.7%) and layer 0.1 of
+``corner_min_values`` (+2.7%), a short a16w16o16 layer whose TOTAL moves with the random ready
 flags of the memory, and the fully connected layer fc5 of the gesture
 network cases (+1.7%). ``out16_drain_1x1``, whose passes wait for the
 INT16 drain, is within 1.3%.
 
 Nearly all of the DMA stall comes before the first step of a layer. Of the
-184 conv layers over 5%, 178 wait more than 5% before their first step, and
+189 conv layers over 5%, 183 wait more than 5% before their first step, and
 96 of these are the small single-layer jobs of ``push_at_start``. The others
 are mostly layers whose first load no compute can hide: the 12x12 layers of
 the error, abort and reset cases (6.0% to 7.3%), the layers of the small

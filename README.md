@@ -127,9 +127,9 @@ its pushes by a sweep of delays rather than by the model.
 
 | Target | Limit | Measured | Target |
 |---|---|---|---|
-| Bit-exact output | every test | missed: 354 of 355 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network. `peek_err_cascade` stops on the bank-sleep checker (known issue) before its output is compared | `make targets` |
-| Per-layer cycles against the model | 3% | missed: 171 of 176 layers within 3%, worst 2.7% (`fc_ignored_fields` layer 0.0); the 5 others are the layers of `peek_err_cascade`, which the script counts as over because the case fails | `make targets` |
-| DMA stalls on conv layers | 5% | missed: 184 of 284 conv layers over, 4.2% of all conv cycles, of which 3.8% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
+| Bit-exact output | every test | met: 356 of 356 cases bit-exact against the model, and onnxruntime agrees with the model on the gesture network | `make targets` |
+| Per-layer cycles against the model | 3% | missed: 175 of 176 layers within 3%; layer 1.3 of `peek_err_cascade`, a 121-cycle layer whose weight load met slow random read beats, is 5.8% over. The next worst is 2.7% (`fc_ignored_fields` layer 0.0) | `make targets` |
+| DMA stalls on conv layers | 5% | missed: 189 of 289 conv layers over, 4.2% of all conv cycles, of which 3.8% before a layer's first step (144 of the layers are the small jobs of `push_at_start`) | `make targets` |
 | PE register toggles, 50% zeros against dense | 60% | met: 59.2% | `make targets` |
 
 | Check | Figure | Target |
@@ -179,10 +179,17 @@ missed, as listed below.
 Each line is a missed target, a failing or missing check, or a weakness
 found by a probe or by reading the design.
 
-- DMA stalls miss the 5% target, and the part that misses is the wait before a layer's first step: 3.8% of all conv cycles against 0.4% after it, and 178 of the 184 layers over 5% exceed the limit before their first step alone. These are first loads that no compute hides: the 12x12 layers of the error, abort and reset cases (6.0% to 7.3%), single-layer cases (`conv3x3_s2_pad1_int8` 16.2%, 14.3% of it before its first step, `apb_held_reset` 15.1%), the pointwise layer pw4 of the gesture stream (8.3% to 8.7%), the chained 1x1 layers of `chain6_1x1` (22% to 72%) and 96 of the 144 small single-layer jobs of `push_at_start`, which times pushes to job starts. Five layers exceed the limit after their first step: layer 0.2 of `corner_min_values` (9.1%), layer 0.2 of `masks_r6` in three runs (5.8%) and `out16_drain_1x1` (5.5%). The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.5% and conv2 0.4%). These figures are from `make targets` on the regression list.
-- Per-layer cycles meet the 3% target, but the model still departs from
-  the design where the specification leaves the timing open (verification
-  guide, Where the model is not exact). The model does not delay a step
+- DMA stalls miss the 5% target, and the part that misses is the wait before a layer's first step: 3.8% of all conv cycles against 0.4% after it, and 183 of the 189 layers over 5% exceed the limit before their first step alone. These are first loads that no compute hides: the 12x12 layers of the error, abort and reset cases (6.0% to 7.3%), single-layer cases (`conv3x3_s2_pad1_int8` 16.2%, 14.3% of it before its first step, `apb_held_reset` 15.1%), the pointwise layer pw4 of the gesture stream (8.3% to 8.7%), the chained 1x1 layers of `chain6_1x1` (22% to 72%) and 96 of the 144 small single-layer jobs of `push_at_start`, which times pushes to job starts. Five layers exceed the limit after their first step: layer 0.2 of `corner_min_values` (9.1%), layer 0.2 of `masks_r6` in three runs (5.8%) and `out16_drain_1x1` (5.5%). The large conv layers stay low (`toggle_dense` 1.3%, `multi_tile_dbl` 1.1%, conv1 of the gesture stream 0% to 1.5% and conv2 0.4%). These figures are from `make targets` on the regression list.
+- Per-layer cycles miss the 3% target on one layer of 176, the last
+  layer of the fresh chain in `peek_err_cascade` (128 cycles against 121).
+  Its first step waits for a 24-beat weight load, and the memory's random
+  read-valid flag stretched that load by 7 cycles. Layers of about 120
+  cycles move by up to 10% this way, which the mean-rate model cannot
+  follow. The model also departs from the design where the specification
+  leaves the timing open (verification guide, Where the model is not
+  exact): a stored layer ends 2 cycles after its last write response, and
+  the model spaces two complete store rows 2 cycles apart where the design
+  reads them back to back. The model does not delay a step
   whose operand reads come late, follows the weight chunk rules back over
   two chunks only, and its DMA_WAIT is above the design's on most layers.
 - The block as a whole has not passed layout. Only the PE, the register
