@@ -314,10 +314,13 @@ use until a CASIN layer that reads the slot ends, which is normally the
 consumer of the map. When the producer starts before the previous layer,
 which reads the same slot, has ended, that layer's end releases the slot,
 and the map sleeps until its consumer starts. A sleeping macro keeps its
-contents, so no data is lost. The slot is also released once an error is
-recorded for the consumer or an earlier layer, because such a consumer never
-ends normally. It then leaves use when the producer ends or one cycle after
-the error is recorded, whichever is later.
+contents, so no data is lost. The hold is also dropped one cycle after an
+error is recorded for the consumer or an earlier layer, because such a
+consumer never ends normally, and at the start of the flush of a drain or an
+abort, after which no layer starts. The slot then leaves use as soon as no
+running layer names it. A producer that is itself at or after the error
+keeps its slots in use until the drain's clear, like every layer that is
+flushed.
 
 Status records
 --------------

@@ -1349,7 +1349,8 @@ Checker                    Bound to         Assertions
                                             each ended CASOUT layer until a
                                             CASIN layer reading it ends,
                                             unless its consumer is at or after
-                                            the recorded error
+                                            the recorded error or a flush has
+                                            begun
 ========================== ================ ====================================
 
 The DMA checkers compare counts after the last clear and stop comparing

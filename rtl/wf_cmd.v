@@ -356,6 +356,7 @@ module wf_cmd (
       .clk                 (clk),
       .rst_n               (rst_n),
       .clr                 (cmd_clear),
+      .flush               (cmd_flush),
       .now                 (stat_now),
       .start_valid         (seq_start),
       .start_ctx           (layer_ctx),

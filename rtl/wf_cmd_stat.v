@@ -4,6 +4,7 @@ module wf_cmd_stat (
     clk,
     rst_n,
     clr,
+    flush,
     now,
     start_valid,
     start_ctx,
@@ -59,6 +60,7 @@ module wf_cmd_stat (
   input wire clk;
   input wire rst_n;
   input wire clr;
+  input wire flush;
   output reg [31:0] now;
   input wire start_valid;
   input wire [LCTX_W-1:0] start_ctx;
@@ -278,7 +280,7 @@ module wf_cmd_stat (
   wire [SPAD_ACT_SLOTS-1:0] hold_set = (start_valid && start_cas_out) ? (4'b0001 << start_out_a) : 4'b0000;
   wire [SPAD_ACT_SLOTS-1:0] hold_clear = (end_go && ent_cas_in[end_ptr]) ? (4'b0001 << ent_in_a[end_ptr]) : 4'b0000;
 
-  // Drop a hold whose consumer is at or after a recorded error
+  // Drop a hold whose consumer is at or after a recorded error, and every hold in a flush
   // Such a consumer never starts, or is flushed without ending, so nothing
   // else would release the slot before the drain clears the block.
   wire [SPAD_ACT_SLOTS-1:0] hold_dead;
@@ -362,7 +364,8 @@ module wf_cmd_stat (
       // Complete a job at the OKAY response of its last status record
       if (done_status) job_done <= sent_last && !dma_wr_done_err && done_before_err;
 
-      cas_hold <= (cas_hold & ~hold_clear & ~hold_dead) | hold_set;
+      if (flush) cas_hold <= {SPAD_ACT_SLOTS{1'b0}};
+      else cas_hold <= (cas_hold & ~hold_clear & ~hold_dead) | hold_set;
     end
   end
 

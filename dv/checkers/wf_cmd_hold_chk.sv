@@ -6,6 +6,7 @@ module wf_cmd_hold_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                clr,
+    input logic                flush,
     input logic                start_valid,
     input logic [TAG_BITS-1:0] start_tag,
     input logic [         1:0] start_in_a,
@@ -62,14 +63,16 @@ module wf_cmd_hold_chk #(
       held    <= '0;
     end else begin
       logic [3:0] held_next;
-      held_next = held & ~consumer_lost;
+
+      // No consumer starts once the flush of a drain or an abort begins
+      held_next = flush ? 4'b0000 : held & ~consumer_lost;
       if (end_go) begin
         running[end_entry] <= 1'b0;
         if (cas_in[end_entry]) held_next[in_a[end_entry]] = 1'b0;
       end
       if (start_valid) begin
         running[start_tag[0]] <= 1'b1;
-        if (start_cas_out) held_next[start_out_a] = 1'b1;
+        if (start_cas_out && !flush) held_next[start_out_a] = 1'b1;
       end
       held <= held_next;
     end
@@ -97,6 +100,7 @@ bind wf_cmd_stat wf_cmd_hold_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .clr          (clr),
+    .flush        (flush),
     .start_valid  (start_valid),
     .start_tag    (start_tag),
     .start_in_a   (start_in_a),
