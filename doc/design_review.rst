@@ -293,8 +293,9 @@ covers it.
        with write responses 200 cycles late.
      - Low
      - Each slot held for a cascade keeps the tag of its consumer, and the
-       hold is dropped once an error is recorded at or before that tag, so
-       the slot falls when the producer ends.
+       hold is dropped once an error is recorded at or before that tag, and
+       at the start of every flush (an abort records no error), so the slot
+       falls when the producer ends.
      - ``peek_err_cascade``, ``casin_check_err``; ``unit-cmd``; slot-use
        checker ``wf_cmd_hold_chk``
 
