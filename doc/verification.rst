@@ -937,13 +937,17 @@ abort                 abort done only after the outstanding responses, no job
                       done, then the stored layers again from tag 0
 ===================== =========================================================
 
-Five more cases follow ``cmd_act_slot_use`` for the output slot of a CASOUT
+Six more cases follow ``cmd_act_slot_use`` for the output slot of a CASOUT
 layer, with write responses 200 cycles late. When the consumer's descriptor
 read or check fails, or the producer's record fails while the consumer waits
 for its own read ahead, the slot must be clear 4 cycles after the later of
 the producer's ``post_layer_done`` and the rise of ``cmd_draining`` and stay
 clear until the drain's clear, and when a layer after the consumer fails it
-must stay in use until the consumer ends.
+must stay in use until the consumer ends. When the abort is written after
+the producer's end while the consumer waits, the slot must stay in use until
+``cmd_flush_dma`` rises and be clear from 4 cycles later until the clear.
+The abort must then be reported without an error, with JOBS_DONE and
+ERR_INFO unchanged and only the producer's record written.
 
 Cover points
 ~~~~~~~~~~~~

@@ -1903,7 +1903,9 @@ module tb_cmd;
   // producer's post_layer_done and the rise of cmd_draining. The block takes
   // post_layer_done through a register, so the layer ends a cycle later, and cmd_draining
   // rises as the error is recorded. The rule adds one cycle, and the bound leaves two more
-  // as margin.
+  // as margin. After an abort the same bound counts from the rise of cmd_flush_dma, which
+  // rises with the flush that drops the hold. The slot can then fall a cycle later at most,
+  // because the hold is a register, so the bound leaves three cycles of margin there.
   localparam int HOLD_BOUND = 4;
 
   // Follow the producer's output slot up to the drain's clear. The map is released at the
@@ -1994,6 +1996,68 @@ module tb_cmd;
     end
   endtask
 
+  // Follow the producer's output slot through an abort up to the drain's clear. The slot
+  // must be in use from the producer's end until cmd_flush_dma rises and clear from the
+  // bound on.
+  task automatic watch_flush(input int slot, input int producer, input string what);
+    int producer_end = -1;
+    int flush_at = -1;
+    int fell = -1;
+    int late_from = -1;
+    int late_to = -1;
+    int waited = 0;
+    bit gap = 1'b0;
+
+    while (!cmd_clear && waited < JOB_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+
+      // Mark the end and the flush
+      if (post_layer_done && post_layer_done_tag == 4'(producer) && producer_end < 0) begin
+        producer_end = cycle;
+        if (!cmd_act_slot_use[slot])
+          fail($sformatf("%s: slot %0d not in use as its producer ends", what, slot));
+      end
+      if (cmd_flush && flush_at < 0) begin
+        flush_at = cycle;
+        if (producer_end < 0) fail($sformatf("%s: flush began before the producer's end", what));
+      end
+
+      // Check the flag
+      if (producer_end >= 0 && flush_at < 0 && !cmd_act_slot_use[slot] && !gap) begin
+        gap = 1'b1;
+        fail($sformatf("%s: slot %0d clear %0d cycles after the producer's end, before the flush",
+                       what, slot, cycle - producer_end));
+      end
+      if (flush_at >= 0) begin
+        if (!cmd_act_slot_use[slot] && fell < 0) fell = cycle;
+        if (cmd_act_slot_use[slot] && cycle >= flush_at + HOLD_BOUND) begin
+          if (late_from < 0) late_from = cycle;
+          late_to = cycle;
+        end
+      end
+    end
+
+    // Report the release
+    if (waited >= JOB_TIMEOUT) fail($sformatf("%s: no clear after %0d cycles", what, waited));
+    else if (producer_end < 0) fail($sformatf("%s: producer of tag %0d never ended", what, producer));
+    else if (flush_at < 0) fail($sformatf("%s: clear without a flush", what));
+    else if (late_from >= 0)
+      fail($sformatf(
+           "%s: slot %0d in use from cycle %0d to %0d, up to %0d cycles after cmd_flush_dma rose (cycle %0d), bound %0d",
+           what,
+           slot,
+           late_from,
+           late_to,
+           late_to - flush_at,
+           flush_at,
+           HOLD_BOUND
+           ));
+    else
+      $display("[%0d]   slot %0d fell %0d cycles after the producer's end, %0d after cmd_flush_dma rose",
+               cycle, slot, fell - producer_end, fell - flush_at);
+  endtask
+
   // Error report of a failed job
   task automatic check_report(input job_t job, input int layer, input logic [7:0] code,
                               input int done0, input int err0, input logic [31:0] jobs_done0,
@@ -2050,6 +2114,62 @@ module tb_cmd;
     if (!desc_held) fail($sformatf("%s: no read of the descriptor at %h withheld", what,
                                    desc_hold_addr));
     desc_hold = 1'b0;
+  endtask
+
+  // Cascade job aborted after the producer's end while the consumer waits for its read
+  // ahead, with slow write responses
+  task automatic run_hold_abort(input desc_t layers[$], input string what);
+    job_t job;
+    int producer = ref_tag;
+    int done0 = ev_job_done;
+    int err0 = ev_error;
+    int aborts = ev_abort;
+    int waited = 0;
+    logic [31:0] jobs_done0, err_info0;
+    apb_read(REG_JOBS_DONE, jobs_done0);
+    apb_read(REG_ERR_INFO, err_info0);
+    desc_hold_addr = job_base + 32'd128;
+    desc_hold = 1'b1;
+    response_lag = 200;
+    fork
+      watch_flush(layers[0].out_a, producer, what);
+      begin
+        push_job(layers, job);
+
+        // Abort once the producer's record is addressed, so that it must be written
+        while (mem_read(job.addr + DESC_STAT_OFFSET) === SENTINEL && waited < JOB_TIMEOUT) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= JOB_TIMEOUT) fail($sformatf("%s: producer's record never addressed", what));
+        if (!desc_held) fail($sformatf("%s: consumer not waiting at the abort", what));
+        apb_write(REG_CTRL, 32'h0000_0103);
+
+        // Keep the flush open well past the bound
+        while (!cmd_flush) @(posedge clk);
+        repeat (200) @(posedge clk);
+        let_go(what);
+        wait_quiet(what);
+      end
+    join
+    response_lag = 0;
+    desc_hold_addr = 32'hFFFF_FFF0;
+
+    // Check the report and the records
+    if (ev_abort != aborts + 1) fail($sformatf("%s: abort done not reported", what));
+    if (ev_job_done != done0) fail($sformatf("%s: aborted job reported done", what));
+    if (ev_error != err0) fail($sformatf("%s: unexpected error %h", what, last_err_code));
+    expect_reg(REG_IRQ_STATUS, 32'hF, 32'd1 << IRQ_ABORT_DONE_BIT, "IRQ_STATUS after the abort");
+    expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, err_info0, "ERR_INFO after the abort");
+    expect_reg(REG_JOBS_DONE, 32'hFFFF_FFFF, jobs_done0, "JOBS_DONE after the abort");
+    for (int i = 0; i < job.count; i++) check_status(job, i, i == 0);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+    exp_rd.delete();
+    exp_cmp.delete();
+    exp_wr.delete();
+    exp_desc_addr.delete();
+    exp_desc_tag.delete();
+    ref_reset();
   endtask
 
   // Tests
@@ -2636,6 +2756,11 @@ module tb_cmd;
     join
     rd_err_addr = 32'hFFFF_FFF0;
     desc_hold_addr = 32'hFFFF_FFF0;
+
+    $display("[%0d] cascaded map, abort while the consumer waits", cycle);
+    layers.delete();
+    for (int i = 0; i < 3; i++) layers.push_back(chain_layer(i, 3));
+    run_hold_abort(layers, "map of a waiting consumer at an abort");
 
     // Tag window, with the status record responses withheld
     $display("[%0d] twelve stored layers at the tag window edge", cycle);
