@@ -1909,14 +1909,15 @@ module tb_cmd;
   localparam int HOLD_BOUND = 4;
 
   // Follow the producer's output slot up to the drain's clear. The map is released at the
-  // later of the producer's end and the recorded error, or with kept at the consumer's end
-  // (its post_layer_done and last store response). The slot must be in use before the
-  // release and clear from the bound on.
+  // later of the producer's end and the recorded error, with kept at the consumer's end (its
+  // post_layer_done and last store response), or with at_flush at the rise of the flush of an
+  // abort. The slot must be in use before the release and clear from the bound on.
   task automatic watch_hold(input int slot, input int producer, input int consumer,
-                            input bit kept, input string what);
+                            input bit kept, input bit at_flush, input string what);
     int producer_end = -1;
     int consumer_end = -1;
     int error_at = -1;
+    int flush_at = -1;
     int release_at = -1;
     int fell = -1;
     int late_from = -1;
@@ -1925,12 +1926,13 @@ module tb_cmd;
     int consumer_stores = 0;
     bit consumer_done = 1'b0;
     bit gap = 1'b0;
+    string point;
 
     while (!cmd_clear && waited < JOB_TIMEOUT) begin
       @(posedge clk);
       waited++;
 
-      // Mark the ends and the error
+      // Mark the ends, the error and the flush
       if (post_layer_done && post_layer_done_tag == 4'(producer) && producer_end < 0) begin
         producer_end = cycle;
         if (!cmd_act_slot_use[slot])
@@ -1943,10 +1945,17 @@ module tb_cmd;
       if (post_layer_done && post_layer_done_tag == 4'(consumer)) consumer_done = 1'b1;
       if (consumer_done && consumer_stores == 0 && consumer_end < 0) consumer_end = cycle;
       if (cmd_draining && error_at < 0) error_at = cycle;
+      if (cmd_flush && flush_at < 0) begin
+        flush_at = cycle;
+        if (at_flush && producer_end < 0)
+          fail($sformatf("%s: flush began before the producer's end", what));
+      end
 
       // Find the release
       if (producer_end >= 0 && release_at < 0) begin
-        if (kept) begin
+        if (at_flush) begin
+          if (flush_at >= 0) release_at = flush_at;
+        end else if (kept) begin
           if (consumer_end >= 0) release_at = consumer_end;
         end else if (error_at >= 0) begin
           release_at = (error_at > producer_end) ? error_at : producer_end;
@@ -1970,13 +1979,15 @@ module tb_cmd;
     end
 
     // Report the release
+    point = "later of the producer's end and the recorded error";
+    if (at_flush) point = "rise of cmd_flush_dma";
+    else if (kept) point = "consumer's end";
     if (waited >= JOB_TIMEOUT) fail($sformatf("%s: no clear after %0d cycles", what, waited));
     else if (producer_end < 0) fail($sformatf("%s: producer of tag %0d never ended", what, producer));
+    else if (release_at < 0 && at_flush) fail($sformatf("%s: clear without a flush", what));
     else if (release_at < 0 && kept) fail($sformatf("%s: consumer never ended", what));
     else if (release_at < 0) fail($sformatf("%s: no error recorded", what));
     else if (late_from >= 0) begin
-      string point = "later of the producer's end and the recorded error";
-      if (kept) point = "consumer's end";
       fail($sformatf(
            "%s: slot %0d in use from cycle %0d to %0d, up to %0d cycles after the %s (cycle %0d), bound %0d",
            what,
@@ -1989,73 +2000,9 @@ module tb_cmd;
            HOLD_BOUND
            ));
     end else begin
-      string times = $sformatf("%0d cycles after the producer's end, %0d after cmd_draining rose",
-                               fell - producer_end, fell - error_at);
-      if (kept) times = {times, $sformatf(", %0d after the consumer's end", fell - consumer_end)};
-      $display("[%0d]   slot %0d fell %s", cycle, slot, times);
+      $display("[%0d]   slot %0d fell %0d cycles after the producer's end, %0d after the %s",
+               cycle, slot, fell - producer_end, fell - release_at, point);
     end
-  endtask
-
-  // Follow the producer's output slot through an abort up to the drain's clear. The slot
-  // must be in use from the producer's end until cmd_flush_dma rises and clear from the
-  // bound on.
-  task automatic watch_flush(input int slot, input int producer, input string what);
-    int producer_end = -1;
-    int flush_at = -1;
-    int fell = -1;
-    int late_from = -1;
-    int late_to = -1;
-    int waited = 0;
-    bit gap = 1'b0;
-
-    while (!cmd_clear && waited < JOB_TIMEOUT) begin
-      @(posedge clk);
-      waited++;
-
-      // Mark the end and the flush
-      if (post_layer_done && post_layer_done_tag == 4'(producer) && producer_end < 0) begin
-        producer_end = cycle;
-        if (!cmd_act_slot_use[slot])
-          fail($sformatf("%s: slot %0d not in use as its producer ends", what, slot));
-      end
-      if (cmd_flush && flush_at < 0) begin
-        flush_at = cycle;
-        if (producer_end < 0) fail($sformatf("%s: flush began before the producer's end", what));
-      end
-
-      // Check the flag
-      if (producer_end >= 0 && flush_at < 0 && !cmd_act_slot_use[slot] && !gap) begin
-        gap = 1'b1;
-        fail($sformatf("%s: slot %0d clear %0d cycles after the producer's end, before the flush",
-                       what, slot, cycle - producer_end));
-      end
-      if (flush_at >= 0) begin
-        if (!cmd_act_slot_use[slot] && fell < 0) fell = cycle;
-        if (cmd_act_slot_use[slot] && cycle >= flush_at + HOLD_BOUND) begin
-          if (late_from < 0) late_from = cycle;
-          late_to = cycle;
-        end
-      end
-    end
-
-    // Report the release
-    if (waited >= JOB_TIMEOUT) fail($sformatf("%s: no clear after %0d cycles", what, waited));
-    else if (producer_end < 0) fail($sformatf("%s: producer of tag %0d never ended", what, producer));
-    else if (flush_at < 0) fail($sformatf("%s: clear without a flush", what));
-    else if (late_from >= 0)
-      fail($sformatf(
-           "%s: slot %0d in use from cycle %0d to %0d, up to %0d cycles after cmd_flush_dma rose (cycle %0d), bound %0d",
-           what,
-           slot,
-           late_from,
-           late_to,
-           late_to - flush_at,
-           flush_at,
-           HOLD_BOUND
-           ));
-    else
-      $display("[%0d]   slot %0d fell %0d cycles after the producer's end, %0d after cmd_flush_dma rose",
-               cycle, slot, fell - producer_end, fell - flush_at);
   endtask
 
   // Error report of a failed job
@@ -2096,7 +2043,7 @@ module tb_cmd;
     apb_read(REG_JOBS_DONE, jobs_done0);
     response_lag = 200;
     fork
-      watch_hold(layers[0].out_a, producer, (producer + 1) % 16, kept, what);
+      watch_hold(layers[0].out_a, producer, (producer + 1) % 16, kept, 1'b0, what);
       begin
         push_job(layers, job);
         if (job.fail_layer >= 0 && (job.fail_layer != layer || job.fail_code != code))
@@ -2132,7 +2079,7 @@ module tb_cmd;
     desc_hold = 1'b1;
     response_lag = 200;
     fork
-      watch_flush(layers[0].out_a, producer, what);
+      watch_hold(layers[0].out_a, producer, (producer + 1) % 16, 1'b0, 1'b1, what);
       begin
         push_job(layers, job);
 
