@@ -1043,9 +1043,9 @@ over the 64 PE instances.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make targets`` (``JOBS=2``, 15
-minutes on a shared eight-core machine while a unit layout ran, build
-included). It ran 356 cases. The 200 random seeds, the 40 seeds with a
+The figures below are from one run of ``make targets`` (``JOBS=2``, 13
+minutes on a shared eight-core machine while a unit layout and the CI run
+ran, build included). It ran 356 cases. The 200 random seeds, the 40 seeds with a
 failing transfer and the 40 seeds with many layers in flight give no layer
 records and count only towards bit-exact output, and the other cases give
 176 layers with a model TOTAL under a tolerance and 289 conv layers.
