@@ -1434,20 +1434,19 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` inside a run of
-``.ci/run`` on the merged design (606 s on a shared eight-core machine).
-Every case of the CI list and every unit testbench passed, so every run
-counts.
+``.ci/run`` on the merged design (on a shared eight-core machine). Every
+case of the CI list and every unit testbench passed, so every run counts.
 
 =========== ============= ============= ==========
 Scope       Line          Branch        Excluded
 =========== ============= ============= ==========
-RTL         99.9%         98.8%         9 points
-            (2,702/2,704) (7,395/7,482)
+RTL         99.9%         98.9%         9 points
+            (2,742/2,744) (7,496/7,578)
 =========== ============= ============= ==========
 
-The two missed line points are in ``wf_opf_walk.v``, and the least covered
-file for branches is ``wf_sram_model.v`` (91%). The table per file is in
-``$BUILD/coverage/report/coverage.txt``.
+The two missed line points are in ``wf_dma_wr_seq.v``, and the least
+covered file for branches is ``wf_sram_model.v`` (91%). The table per file
+is in ``$BUILD/coverage/report/coverage.txt``.
 
 40 of the 41 cover points were hit in that run. The CI list now also runs
 ``push_at_start``, and a run of the CI list alone on the top-level coverage
@@ -1764,75 +1763,11 @@ solvers are taken from the build machine, because Debian carries older
 versions of them.
 
 The figures below come from one run of ``.ci/run`` in a fresh clone with
-an empty home folder, held to two cores with ``taskset -c 0,1`` on an
-otherwise idle machine. It ended with 499 passed, 0 failed, in 26 min 41 s,
-of which ``make ci`` took 1,596 s with 2,860 s of processor time. You can
-repeat it with the command below.
-
-.. code-block:: sh
-
-   taskset -c 0,1 make ci BUILD=<folder>
-
-======================== ========== ==============
-Step                     Wall (s)   Processor (s)
-======================== ========== ==============
-lint                     21         41
-elab                     28         31
-unit tests               243        366
-top tests                264        442
-model self-test          9          9
-formal                   218        422
-coverage                 1          1
-mutants                  416        825
-radar lint and elab      3          4
-radar unit tests         17         17
-radar top tests          64         107
-radar model self-test    2          2
-radar formal             102        196
-radar coverage           3          3
-radar mutants            202        390
-======================== ========== ==============
-
-The NPU's steps took 1,200 s and the radar chain's 393 s. The run meets
-the aim of half an hour on two cores, and the limit of 6,600 s keeps it
-inside the two hours that CI allows.
-
-=============== ======================== ======== ====================================
-Step            Command                  Time-out Counts
-=============== ======================== ======== ====================================
-lint            ``make -j2 lint``        900 s    one check
-elab            ``make elab``            900 s    one check
-unit tests      ``make test-units``      1,800 s  one per unit testbench
-top tests       ``make test-top-cov``    2,400 s  the runner's own counts
-model self-test ``selftest.py``          900 s    the self-test's own counts
-formal          ``make formal``          1,800 s  one per proof
-coverage        ``make coverage-report`` 600 s    one check
-mutants         ``make mutants``         3,600 s  one per live row, and one more when
-                                                  fewer than 30 rows are live
-=============== ======================== ======== ====================================
-
-The unit and top-level tests run on the instrumented builds, and the
-coverage step merges the files that those runs wrote, so CI builds each
-testbench once. Each step's line gives its wall time and the processor
-time of its commands.
-
-When the unit tests pass, the mutant step runs with ``MUTANT_BASELINE=0``,
-because its baseline would only repeat them.
-
-``.ci/run`` is the entry point that CI calls in a fresh clone. It installs
-``make``, ``python3``, ``python3-pip`` and ``ccache`` from Debian and NumPy,
-onnx and onnxruntime from PyPI, keeps scratch files in ``/tmp`` so that it
-runs with an empty home folder, and calls ``make ci`` with a build folder
-outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
-solvers are taken from the build machine, because Debian carries older
-versions of them.
-
-The figures below come from one run of ``.ci/run`` in a fresh clone with
 an empty home folder, held to two cores with ``taskset -c 0,1`` while a
-unit layout and a gate-level build ran on the other cores of the machine.
-It ended with 499 passed, 0 failed, in 26 min 56 s, of which ``make ci``
-took 1,606 s with 2,706 s of processor time. You can repeat it with the
-command below, best on an otherwise idle machine.
+unit layout and ``make targets`` ran on the other cores of the machine. It
+ended with 502 passed, 0 failed, in 23 min 30 s, of which the steps of
+``make ci`` took 1,405 s with 2,445 s of processor time. You can repeat it
+with the command below, best on an otherwise idle machine.
 
 .. code-block:: sh
 
@@ -1841,88 +1776,23 @@ command below, best on an otherwise idle machine.
 ======================== ========== ==============
 Step                     Wall (s)   Processor (s)
 ======================== ========== ==============
-lint                     23         45
-elab                     46         49
-unit tests               213        317
-top tests                323        472
-model self-test          6          6
-formal                   162        273
+lint                     35         48
+elab                     35         36
+unit tests               239        352
+top tests                221        377
+model self-test          5          6
+formal                   139        257
 coverage                 1          1
-mutants                  458        891
-radar lint and elab      4          5
-radar unit tests         16         16
-radar top tests          70         105
-radar model self-test    3          3
-radar formal             124        230
-radar coverage           2          2
-radar mutants            156        288
+mutants                  400        775
+radar lint and elab      2          3
+radar unit tests         12         12
+radar top tests          59         89
+radar model self-test    2          2
+radar formal             87         169
+radar coverage           3          3
+radar mutants            165        315
 ======================== ========== ==============
 
-The NPU's steps took 1,232 s and the radar chain's 375 s. The run meets
+The NPU's steps took 1,075 s and the radar chain's 330 s. The run meets
 the aim of half an hour on two cores, and the limit of 6,600 s keeps it
-inside the two hours that CI allows.
-
-=============== ======================== ======== ====================================
-Step            Command                  Time-out Counts
-=============== ======================== ======== ====================================
-lint            ``make -j2 lint``        900 s    one check
-elab            ``make elab``            900 s    one check
-unit tests      ``make test-units``      1,800 s  one per unit testbench
-top tests       ``make test-top-cov``    2,400 s  the runner's own counts
-model self-test ``selftest.py``          900 s    the self-test's own counts
-formal          ``make formal``          1,800 s  one per proof
-coverage        ``make coverage-report`` 600 s    one check
-mutants         ``make mutants``         3,600 s  one per live row, and one more when
-                                                  fewer than 30 rows are live
-=============== ======================== ======== ====================================
-
-The unit and top-level tests run on the instrumented builds, and the
-coverage step merges the files that those runs wrote, so CI builds each
-testbench once. Each step's line gives its wall time and the processor
-time of its commands.
-
-When the unit tests pass, the mutant step runs with ``MUTANT_BASELINE=0``,
-because its baseline would only repeat them.
-
-``.ci/run`` is the entry point that CI calls in a fresh clone. It installs
-``make``, ``python3``, ``python3-pip`` and ``ccache`` from Debian and NumPy,
-onnx and onnxruntime from PyPI, keeps scratch files in ``/tmp`` so that it
-runs with an empty home folder, and calls ``make ci`` with a build folder
-outside the clone. Verilator 5.052, slang, Yosys, SymbiYosys, eqy and the
-solvers are taken from the build machine, because Debian carries older
-versions of them.
-
-The figures below come from one run of ``.ci/run`` in a fresh clone with
-an empty home folder, held to two cores with ``taskset -c 0,1`` while two
-unit layouts ran on the other six cores of the machine. It ended with 489
-passed, 0 failed, in 47 min 34 s, of which ``make ci`` took 2,840 s with
-4,973 s of processor time. You can repeat it with the command below, best
-on an otherwise idle machine.
-
-.. code-block:: sh
-
-   taskset -c 0,1 make ci BUILD=<folder>
-
-======================== ========== ==============
-Step                     Wall (s)   Processor (s)
-======================== ========== ==============
-lint                     41         80
-elab                     70         75
-unit tests               416        573
-top tests                471        808
-model self-test          15         15
-formal                   303        544
-coverage                 2          2
-mutants                  762        1,501
-radar lint and elab      5          6
-radar unit tests         27         27
-radar top tests          105        166
-radar model self-test    6          6
-radar formal             248        475
-radar coverage           6          6
-radar mutants            362        684
-======================== ========== ==============
-
-The NPU's steps took 2,080 s and the radar chain's 759 s. The run misses
-the aim of half an hour on two cores. The limit of 6,600 s still keeps it
 inside the two hours that CI allows.

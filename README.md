@@ -138,7 +138,7 @@ its pushes by a sweep of delays rather than by the model.
 | Mutants | 32 live rows: 26 killed, 5 proved equivalent, 1 waived, none open | `make mutants` |
 | Proofs | 7 proofs pass; the DMA read and write proofs are bounded at 16 cycles and the store fence at 30 | `make formal` |
 | Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count, and so do 40 of 40 seeds with one failing transfer under the error monitor and 40 of 40 seeds that keep many layers in flight behind slow write responses; 6, 3 and 3 of them run in CI | `make targets`, `make test-top` |
-| CI on two cores | 499 passed, 0 failed in 26 min 41 s, `.ci/run` from a fresh clone with an empty HOME under `taskset -c 0,1` | `make ci` |
+| CI on two cores | 502 passed, 0 failed in 23 min 30 s, `.ci/run` from a fresh clone with an empty HOME under `taskset -c 0,1` | `make ci` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
 | Routed netlists of the PE, the register block, the command processor and the DMA | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL (the DMA with the SRAM macro models); with the command processor's or the DMA's netlist, so do the three `inflight_` cases, three `random_inflight_` seeds and several other error cases (`doc/implementation.rst` lists them) | `make gate PNR_TOP=wf_pe`, `wf_regs`, `wf_cmd`, `wf_dma` |
 | Synthesized netlists of the other units | leave reset from unknown state with every control output known (Icarus); the term encoder's unit testbench passes with its 2 by 2 netlist | `make gate-reset` |
