@@ -1857,11 +1857,6 @@ module tb_cmd;
     for (int i = 1; i < job.count; i++) check_status(job, i, i < 8);
     expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, {8'(job.num), 16'd0, CODE_AXI_WR}, "ERR_INFO");
     apb_write(REG_IRQ_STATUS, 32'hF);
-    exp_rd.delete();
-    exp_cmp.delete();
-    exp_wr.delete();
-    exp_desc_addr.delete();
-    exp_desc_tag.delete();
     ref_reset();
   endtask
 
@@ -1889,11 +1884,6 @@ module tb_cmd;
     if (ev_job_done != done0) fail($sformatf("%s: aborted job reported done", what));
     if (ev_error != err0) fail($sformatf("%s: unexpected error %h", what, last_err_code));
     apb_write(REG_IRQ_STATUS, 32'hF);
-    exp_rd.delete();
-    exp_cmp.delete();
-    exp_wr.delete();
-    exp_desc_addr.delete();
-    exp_desc_tag.delete();
     ref_reset();
   endtask
 
@@ -2111,11 +2101,6 @@ module tb_cmd;
     expect_reg(REG_JOBS_DONE, 32'hFFFF_FFFF, jobs_done0, "JOBS_DONE after the abort");
     for (int i = 0; i < job.count; i++) check_status(job, i, i == 0);
     apb_write(REG_IRQ_STATUS, 32'hF);
-    exp_rd.delete();
-    exp_cmp.delete();
-    exp_wr.delete();
-    exp_desc_addr.delete();
-    exp_desc_tag.delete();
     ref_reset();
   endtask
 
@@ -2302,11 +2287,6 @@ module tb_cmd;
       if (ev_abort != aborts + 1) fail("abort done not reported");
       if (ev_push_err != refused + 1) fail("push during the drain not refused");
       apb_write(REG_IRQ_STATUS, 32'hF);
-      exp_rd.delete();
-      exp_cmp.delete();
-      exp_wr.delete();
-      exp_desc_addr.delete();
-      exp_desc_tag.delete();
     end
     ref_reset();
     d = base_conv();
@@ -2544,9 +2524,6 @@ module tb_cmd;
       apb_write(REG_IRQ_STATUS, 32'hF);
     end
     wr_err_addr = 32'hFFFF_FFF0;
-    exp_rd.delete();
-    exp_cmp.delete();
-    exp_wr.delete();
     ref_reset();
 
     // Abort written while an error drain flushes
@@ -2575,11 +2552,6 @@ module tb_cmd;
       if (ev_abort != aborts + 1) fail("abort during an error flush not reported as abort done");
       apb_write(REG_IRQ_STATUS, 32'hF);
     end
-    exp_rd.delete();
-    exp_cmp.delete();
-    exp_wr.delete();
-    exp_desc_addr.delete();
-    exp_desc_tag.delete();
     ref_reset();
 
     // Second abort written as the first one clears or reports
