@@ -413,7 +413,7 @@ Unit         Array  Cells        Die (mm2) Setup          Hold           DRC    
 ============ ====== ============ ========= ============== ============== ======== =============================
 ``wf_pe``    8 x 8  16,558       0.650     +0.56          +0.19          0        pass
 ``wf_regs``  8 x 8  644          0.039     +2.53          +0.19          0        pass
-``wf_cmd``   8 x 8  50,552       3.067     +1.42          +0.19          0        pass
+``wf_cmd``   8 x 8  50,119       3.063     +1.19          +0.18          0        pass
 ``wf_dma``   8 x 8  24,279       2.090     +2.33          +0.08          0        pass
 ``wf_spad``  8 x 8  54,456       8.613     +0.14 (CTS)    +0.20 (CTS)    none     fail, global routing congested
 ``wf_opf``   8 x 8  163,093      5.701     +2.35 (FP)     +0.20 (FP)     none     not laid out, stopped after
@@ -431,17 +431,17 @@ violations) was still in detailed routing, about 1 hour 20 minutes after it
 started, with each optimization iteration taking 15 to 25 minutes on the
 shared machine.
 
-The command processor took 1 hour 55 minutes on three cores, of which
-detailed routing took 1 hour 24 minutes: 30,862 violations after the first
-pass, zero after the fifth optimization iteration, then two rounds of
+The command processor took 1 hour 49 minutes on three cores, of which
+detailed routing took 1 hour 24 minutes: 24,159 violations after the first
+pass, zero after the seventh optimization iteration, then five rounds of
 antenna repair. Its worst setup path runs from ``u_fetch.fetch_job_addr[6]``
-through the descriptor address adder to the output ``cmd_rd_cmd[34]``,
+through the descriptor address adder to the output ``cmd_rd_cmd[37]``,
 because the clock latency of the launching flop is charged against the
 output budget of 3.75 ns. The repair after global routing started from
--0.60 ns on ``cmd_rd_cmd[35]`` and ended at +0.12 ns, and the repair of the
-routed design brought the worst path to +1.42 ns. The worst hold path is
-+0.19 ns at the fast corner, between two entries of ``u_seq.store_hi``. The
-final report gives 90.25 MHz.
+-0.47 ns on that output and ended at +0.12 ns, and the repair of the routed
+design brought the worst path to +1.19 ns. The worst hold path is +0.18 ns
+at the fast corner, from ``u_fetch.out_ctx[207]`` to ``u_seq.seq_ctx[207]``.
+The final report gives 88.43 MHz.
 
 The scratchpad failed global routing. After 30 extra iterations the router
 still had 2,286 overflowing edges (572 on Metal2, 415 on Metal3, 1,117 on
@@ -526,11 +526,13 @@ Unit         Netlist              ``gate-reset``                  ``gate-top`` o
 ``wf_pe``    routed               pass                            pass, ``conv3x3_s1_pad1_int8`` in all 64 PEs
 ``wf_regs``  routed               pass                            pass, ``conv3x3_s1_pad1_int8``
 ``wf_cmd``   routed               pass                            pass, ``conv3x3_s1_pad1_int8``,
-                                                                  ``fc_ignored_fields``, ``fc_casout_pair``,
+                                                                  ``peek_err_cascade``,
+                                                                  ``casin_check_err``, ``fc_casout_pair``,
                                                                   ``rd_err_weights_stop``, the three
                                                                   ``inflight_`` cases,
-                                                                  ``random_inflight_18``, ``_23`` and
-                                                                  ``_39``, ``axi_err_random_r2``
+                                                                  ``random_inflight_18``,
+                                                                  ``abort_random_r2``,
+                                                                  ``axi_err_random_r2``
 ``wf_dma``   routed               pass                            pass with the macro models,
                                                                   ``conv3x3_s1_pad1_int8``, the three
                                                                   ``_stop`` cases, the three ``inflight_``

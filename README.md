@@ -140,7 +140,7 @@ its pushes by a sweep of delays rather than by the model.
 | Random jobs | 200 of 200 seeds of the regression list pass, with the status records and `irq` checked at every job count, and so do 40 of 40 seeds with one failing transfer under the error monitor and 40 of 40 seeds that keep many layers in flight behind slow write responses; 6, 3 and 3 of them run in CI | `make targets`, `make test-top` |
 | CI on two cores | 502 passed, 0 failed in 23 min 30 s, `.ci/run` from a fresh clone with an empty HOME under `taskset -c 0,1` | `make ci` |
 | Four-state check of the ports | reset and one job under Icarus, no unknown output | `make xcheck`, `make xcheck-job` |
-| Routed netlists of the PE, the register block, the command processor and the DMA | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL (the DMA with the SRAM macro models); with the command processor's or the DMA's netlist, so do the three `inflight_` cases, three `random_inflight_` seeds and several other error cases (`doc/implementation.rst` lists them) | `make gate PNR_TOP=wf_pe`, `wf_regs`, `wf_cmd`, `wf_dma` |
+| Routed netlists of the PE, the register block, the command processor and the DMA | leave reset from unknown state with every control output known (Icarus), and `conv3x3_s1_pad1_int8` passes with each in place of its RTL (the DMA with the SRAM macro models); with the command processor's netlist, so do the three `inflight_` cases, `peek_err_cascade`, `casin_check_err` and other error and abort cases, and with the DMA's the three `inflight_` cases, three `random_inflight_` seeds and several other error cases (`doc/implementation.rst` lists them) | `make gate PNR_TOP=wf_pe`, `wf_regs`, `wf_cmd`, `wf_dma` |
 | Synthesized netlists of the other units | leave reset from unknown state with every control output known (Icarus); the term encoder's unit testbench passes with its 2 by 2 netlist | `make gate-reset` |
 
 Synthesis of the whole block before placement, with the flow's Verilog
@@ -159,7 +159,7 @@ unchanged. Slacks are the worst over the slow and fast corners at 80 MHz.
 |---|---|---|---|---|---|---|
 | `wf_pe` | 8 x 8 | 16,558 | 0.650 mm2 | +0.56 / +0.19 | 0 | pass |
 | `wf_regs` | 8 x 8 | 644 | 0.039 mm2 | +2.53 / +0.19 | 0 | pass |
-| `wf_cmd` | 8 x 8 | 50,552 | 3.067 mm2 | +1.42 / +0.19 | 0 | pass |
+| `wf_cmd` | 8 x 8 | 50,119 | 3.063 mm2 | +1.19 / +0.18 | 0 | pass |
 | `wf_dma` | 8 x 8 | 24,279 | 2.090 mm2 | +2.33 / +0.08 | 0 | pass |
 | `wf_spad` | 8 x 8 | 54,456 | 8.613 mm2 | +0.14 / +0.20 after clock tree | not routed | fail: global routing congested |
 | `wf_opf` | 8 x 8 | 163,093 | 5.701 mm2 | +2.35 / +0.20 at floorplan | not routed | not laid out |
@@ -195,7 +195,7 @@ found by a probe or by reading the design.
 - The block as a whole has not passed layout. Only the PE, the register
   block, the command processor and the DMA pass `make pnr`. The command
   processor's worst setup path still runs into its output `cmd_rd_cmd`
-  (from `u_fetch.fetch_job_addr[6]`, +1.42 ns after the repair of the
+  (from `u_fetch.fetch_job_addr[6]`, +1.19 ns after the repair of the
   routed design; the repair after global routing needed its full margin on
   the same output), and the DMA's hold margin
   is +0.08 ns, into a data pin of a write buffer macro. The scratchpad's global
