@@ -247,9 +247,9 @@ found by a probe or by reading the design.
   by the output check.
 - The hold that keeps a CASOUT layer's output slot awake after the layer
   ends is released by the end of any CASIN layer reading the slot, not
-  only by the end of its consumer. When the producer starts before the previous layer, which reads the
-  same slot, has ended, the map sleeps from the producer's end until its
-  consumer starts (in `inflight_ok_12`, slot 1 from cycle 594 to 1423).
+  only by the end of its consumer. When the producer starts before the
+  previous layer, which reads the same slot, has ended, the map sleeps from
+  the producer's end until its consumer starts (in `inflight_ok_12`, slot 1 from cycle 594 to 1423).
   A sleeping macro keeps its contents, so results are exact, and the
   slot-use checker models the release as the design makes it.
 - A held status record in `wf_cmd_stat` is loaded or cleared on the DMA's
