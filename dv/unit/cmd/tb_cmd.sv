@@ -1575,6 +1575,24 @@ module tb_cmd;
            ));
   endtask
 
+  // Error event of a failed job
+  task automatic check_error(input job_t job, input int layer, input logic [7:0] code,
+                             input int done0, input int err0, input string what);
+    if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
+    if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
+    else if (last_err_code != code || last_err_layer != 8'(layer) || last_err_job != 8'(job.num))
+      fail($sformatf(
+           "%s: error code %h layer %0d job %0d, expected %h layer %0d job %0d",
+           what,
+           last_err_code,
+           last_err_layer,
+           last_err_job,
+           code,
+           layer,
+           job.num
+           ));
+  endtask
+
   // Run a job to its end and check the outcome against the reference
   task automatic run_job(input desc_t layers[$], input string what);
     job_t job;
@@ -1588,20 +1606,7 @@ module tb_cmd;
       if (ev_error != err0) fail($sformatf("%s: unexpected error %h", what, last_err_code));
       for (int i = 0; i < job.count; i++) check_status(job, i, 1'b1);
     end else begin
-      if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
-      if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
-      else if (last_err_code != 8'(job.fail_code) || last_err_layer != 8'(job.fail_layer) ||
-               last_err_job != 8'(job.num))
-        fail($sformatf(
-             "%s: error code %h layer %0d job %0d, expected %h layer %0d job %0d",
-             what,
-             last_err_code,
-             last_err_layer,
-             last_err_job,
-             job.fail_code,
-             job.fail_layer,
-             job.num
-             ));
+      check_error(job, job.fail_layer, job.fail_code, done0, err0, what);
       for (int i = 0; i < job.count && i <= job.fail_layer; i++)
       check_status(job, i, i < job.fail_layer);
       expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, {
@@ -1673,19 +1678,7 @@ module tb_cmd;
     push_job(layers, job);
     wait_quiet(what);
     rd_err_addr = 32'hFFFF_FFF0;
-    if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
-    if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
-    else if (last_err_code != CODE_AXI_RD || last_err_layer != 8'(layer) || last_err_job != 8'(job.num))
-      fail($sformatf(
-           "%s: error code %h layer %0d job %0d, expected %h layer %0d job %0d",
-           what,
-           last_err_code,
-           last_err_layer,
-           last_err_job,
-           CODE_AXI_RD,
-           layer,
-           job.num
-           ));
+    check_error(job, layer, CODE_AXI_RD, done0, err0, what);
     for (int i = 0; i <= layer; i++) check_status(job, i, i < layer);
     apb_write(REG_IRQ_STATUS, 32'hF);
     ref_reset();
@@ -1842,18 +1835,7 @@ module tb_cmd;
     wr_err_addr = 32'hFFFF_FFF0;
     if (desc_seen - reads0 != 8)
       fail($sformatf("%s: %0d descriptors read, expected 8", what, desc_seen - reads0));
-    if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
-    if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
-    else if (last_err_code != CODE_AXI_WR || last_err_layer != 8'd0 || last_err_job != 8'(job.num))
-      fail($sformatf(
-           "%s: error code %h layer %0d job %0d, expected %h layer 0 job %0d",
-           what,
-           last_err_code,
-           last_err_layer,
-           last_err_job,
-           CODE_AXI_WR,
-           job.num
-           ));
+    check_error(job, 0, CODE_AXI_WR, done0, err0, what);
     for (int i = 1; i < job.count; i++) check_status(job, i, i < 8);
     expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, {8'(job.num), 16'd0, CODE_AXI_WR}, "ERR_INFO");
     apb_write(REG_IRQ_STATUS, 32'hF);
@@ -1999,19 +1981,7 @@ module tb_cmd;
   task automatic check_report(input job_t job, input int layer, input logic [7:0] code,
                               input int done0, input int err0, input logic [31:0] jobs_done0,
                               input string what);
-    if (ev_job_done != done0) fail($sformatf("%s: failing job reported done", what));
-    if (ev_error != err0 + 1) fail($sformatf("%s: error not reported", what));
-    else if (last_err_code != code || last_err_layer != 8'(layer) || last_err_job != 8'(job.num))
-      fail($sformatf(
-           "%s: error code %h layer %0d job %0d, expected %h layer %0d job %0d",
-           what,
-           last_err_code,
-           last_err_layer,
-           last_err_job,
-           code,
-           layer,
-           job.num
-           ));
+    check_error(job, layer, code, done0, err0, what);
     expect_reg(REG_ERR_INFO, 32'hFFFF_FFFF, {8'(job.num), 8'd0, 8'(layer), code}, "ERR_INFO");
     expect_reg(REG_IRQ_STATUS, 32'd1 << IRQ_ERROR_BIT, 32'd1 << IRQ_ERROR_BIT, "IRQ_STATUS.ERROR");
     expect_reg(REG_JOBS_DONE, 32'hFFFF_FFFF, jobs_done0, "JOBS_DONE");
